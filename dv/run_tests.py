@@ -71,7 +71,8 @@ def main():
     tests = [t for t in read_list("tests.list") if not only or t[0] in only or t[1] in only]
     known = {r[0] for r in read_list("known_issues.list")}
     need = {t[1] for t in tests}
-    jobs = max(1, os.cpu_count() or 1)
+    # FA_TEST_JOBS limits the parallel builds and rows (default: one per CPU).
+    jobs = max(1, int(os.environ.get("FA_TEST_JOBS", "0")) or os.cpu_count() or 1)
     ok = set()
     with cf.ThreadPoolExecutor(jobs) as ex:
         # The top-level builds take longest to compile: start them first.
