@@ -3,8 +3,8 @@
 // model predicts with, typed in from the specifications (Serial ATA specification, FIS
 // types; Serial ATA AHCI 1.3.1, section 3.3 port registers) rather than taken from the
 // design's package, so that a wrong design constant shows as a mismatch.
-// The register reference model of the register tests (fa_reg_model.sv, a class) joins this
-// package when FA_TB_REG_TESTS is defined.
+// The register reference model of the register tests (fa_reg_model.sv, a class) is part of
+// this package.
 package fa_tb_model_pkg;
 
   localparam int unsigned FA_TB_MAX_PORTS = 8;
@@ -74,8 +74,6 @@ package fa_tb_model_pkg;
   `include "fa_tb_cov.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDSIGNAL */
-`ifdef FA_TB_REG_TESTS
   `include "fa_reg_model.sv"
-`endif
 
 endpackage

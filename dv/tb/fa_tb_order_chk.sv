@@ -173,6 +173,7 @@ module fa_tb_order_chk #(
   endfunction
 
   function automatic void drop_areas(int unsigned p, int unsigned s, bit fis);
+    /* verilator unroll_disable */
     for (int i = areas.size() - 1; i >= 0; i--) begin
       if (areas[i].port != p) continue;
       if (fis ? (areas[i].kind == AREA_FIS) : (areas[i].kind != AREA_FIS && areas[i].slot == s))
@@ -190,6 +191,7 @@ module fa_tb_order_chk #(
   // A command in (p, s) is about to be issued: the areas of the previous command of that slot
   // and of every completed command of the port are dropped (software reuses their memory).
   function automatic void cmd_begin(int unsigned p, int unsigned s);
+    /* verilator unroll_disable */
     for (int unsigned k = 0; k < NS; k++) begin
       if (k == s || cmd_done[p][k]) begin
         drop_areas(p, k, 1'b0);
@@ -246,6 +248,7 @@ module fa_tb_order_chk #(
   // accepted before that cycle).
   function automatic void check_open(int unsigned p, int s, bit data, longint unsigned fis_before,
                                      string event_text);
+    /* verilator unroll_disable */
     for (int id = 0; id < NID; id++) begin
       foreach (wr_open[id][i]) begin
         foreach (areas[k]) begin
@@ -374,7 +377,11 @@ module fa_tb_order_chk #(
   endfunction
 
   // Probe events of this edge, before its AXI handshakes.
+  // The loops over ports, slots and IDs stay loops: unrolled with check_open inlined into
+  // each (port, slot) copy they made one C++ function of over 100,000 lines, which took gcc
+  // minutes to compile and filled the instruction cache at run time.
   function automatic void on_probes();
+    /* verilator unroll_disable */
     for (int unsigned p = 0; p < NP; p++) begin
       bit [31:0] fell;
       bit [31:0] rose;
@@ -382,6 +389,7 @@ module fa_tb_order_chk #(
       fell = (ci_q[p] & ~ci_i[p]) | (sact_q[p] & ~sact_i[p]);
       rose = (ci_i[p] & ~ci_q[p]) | (sact_i[p] & ~sact_q[p]);
       is_rose = is_i[p] & ~is_q[p];
+      /* verilator unroll_disable */
       for (int unsigned s = 0; s < NS; s++) begin
         if (rose[s] && cmd_reg[p][s]) cmd_issued[p][s] = 1'b1;
         if (fell[s]) begin
@@ -419,6 +427,7 @@ module fa_tb_order_chk #(
     end
     if (irq_i && !irq_q) begin
       n_irq++;
+      /* verilator unroll_disable */
       for (int unsigned p = 0; p < NP; p++) check_irq(p, "irq_o");
     end
     irq_q = irq_i;

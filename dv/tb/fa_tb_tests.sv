@@ -9,8 +9,8 @@
 // An unknown base name fails at the first clock edge.
 //
 // Register tests plug in the same way: dv/tests/fa_test_reg_*.svh files, included through
-// dv/tests/fa_test_reg_all.svh when FA_TB_REG_TESTS is defined (their register model class
-// dv/model/fa_reg_model.sv then joins fa_tb_model_pkg). They use the same software layer
+// dv/tests/fa_test_reg_all.svh in every top-level build (their register model class
+// dv/model/fa_reg_model.sv is part of fa_tb_model_pkg). They use the same software layer
 // (fa_sw.svh: reg_rd/reg_wr, preg, fa_tb_top handles), tb_begin/tb_end and the watchdog.
 //
 // Common end of every test (tb_end): the AXI manager port has no open transaction (after a
@@ -152,9 +152,7 @@ module fa_tb_tests
   `include "fa_test_errinj_all.svh"
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
-`ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
-`endif
 
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on WIDTHEXPAND */

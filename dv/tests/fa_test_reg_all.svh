@@ -1,5 +1,5 @@
-// Register tests of the top-level testbench, included by fa_tb_tests when FA_TB_REG_TESTS is
-// defined (the register reference model class then joins fa_tb_model_pkg).
+// Register tests of the top-level testbench, included by fa_tb_tests in every top-level build
+// (the register reference model class is part of fa_tb_model_pkg).
 `include "fa_test_reg_lib.svh"
 `include "fa_test_reg_reset.svh"
 `include "fa_test_reg_access.svh"
