@@ -5,7 +5,25 @@ RTL_F  := rtl/fa_rtl.f
 SV_SRC  = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 ELAB    = build/elab
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal clean
+# The independent jobs of lint, elab and formal (each configuration's lint and elaboration,
+# each proof) run in parallel, one per CPU this make may use (nproc honours taskset), unless
+# -j is given. Other goals (test has its own scheduler; the flow targets) are left alone.
+NPROC  := $(shell nproc 2>/dev/null || echo 1)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+ifneq ($(MAKECMDGOALS),)
+ifeq ($(filter-out lint% elab% formal%,$(MAKECMDGOALS)),)
+MAKEFLAGS += -j$(NPROC) --output-sync=target
+endif
+endif
+endif
+
+LINT_SVA := $(addprefix lint-verilator-sva-,$(CFGS))
+LINT_SYN := $(addprefix lint-verilator-syn-,$(CFGS))
+LINT_SLANG := $(addprefix lint-slang-,$(CFGS))
+ELAB_CFGS := $(addprefix elab-,$(CFGS))
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal clean \
+  $(LINT_SVA) $(LINT_SYN) $(LINT_SLANG) $(ELAB_CFGS)
 
 all: lint test elab
 
@@ -13,19 +31,21 @@ lint: lint-verilator lint-slang lint-format
 
 # Verilator -Wall on each shipped configuration, with assertions (lint/verilator.vlt waives
 # only the reset-sampling rule that SVA trips) and without them (no waiver at all).
-lint-verilator:
-	@set -e; for c in $(CFGS); do \
-	  echo "verilator -Wall: fa_ahci_$$c"; \
-	  verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_F) \
-	    --top-module fa_ahci_$$c; \
-	  verilator --lint-only -Wall -DSYNTHESIS -Irtl/pkg -f $(RTL_F) --top-module fa_ahci_$$c; \
-	done
+lint-verilator: $(LINT_SVA) $(LINT_SYN)
 
-lint-slang:
-	@set -e; for c in $(CFGS); do \
-	  echo "slang: fa_ahci_$$c"; \
-	  slang -q --error-limit=20 -Irtl/pkg -f $(RTL_F) --top fa_ahci_$$c; \
-	done
+$(LINT_SVA): lint-verilator-sva-%:
+	@echo "verilator -Wall: fa_ahci_$*"
+	@verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt -f $(RTL_F) --top-module fa_ahci_$*
+
+$(LINT_SYN): lint-verilator-syn-%:
+	@echo "verilator -Wall -DSYNTHESIS: fa_ahci_$*"
+	@verilator --lint-only -Wall -DSYNTHESIS -Irtl/pkg -f $(RTL_F) --top-module fa_ahci_$*
+
+lint-slang: $(LINT_SLANG)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "slang: fa_ahci_$*"
+	@slang -q --error-limit=20 -Irtl/pkg -f $(RTL_F) --top fa_ahci_$*
 
 lint-format:
 	@echo "verible format check: $(words $(SV_SRC)) files"
@@ -40,35 +60,39 @@ test:
 # Yosys reads the whole design per configuration; `check -assert` fails on a combinational
 # loop, an undriven or a multiply driven net; the latch select fails on any latch; any
 # warning in the log fails the run.
-elab:
+elab: $(ELAB_CFGS)
+
+$(ELAB_CFGS): elab-%:
 	@mkdir -p $(ELAB)
-	@set -e; for c in $(CFGS); do \
-	  echo "yosys elab: fa_ahci_$$c"; \
-	  sed "s/@TOP@/fa_ahci_$$c/g" syn/elab.ys > $(ELAB)/$$c.ys; \
-	  TMPDIR=/tmp yosys -q -l $(ELAB)/$$c.log -s $(ELAB)/$$c.ys > /dev/null || \
-	    { echo "elab failed: see $(ELAB)/$$c.log"; exit 1; }; \
-	  grep -q "Found and reported 0 problems" $(ELAB)/$$c.log || \
-	    { echo "elab: check report missing in $(ELAB)/$$c.log"; exit 1; }; \
-	  if grep -i "warning" $(ELAB)/$$c.log | grep -v "Build succeeded: 0 errors, 0 warnings"; then \
-	    echo "elab: unexpected warnings in $(ELAB)/$$c.log"; exit 1; fi; \
-	done
+	@echo "yosys elab: fa_ahci_$*"
+	@sed "s/@TOP@/fa_ahci_$*/g" syn/elab.ys > $(ELAB)/$*.ys
+	@TMPDIR=/tmp yosys -q -l $(ELAB)/$*.log -s $(ELAB)/$*.ys > /dev/null || \
+	  { echo "elab failed: see $(ELAB)/$*.log"; exit 1; }
+	@grep -q "Found and reported 0 problems" $(ELAB)/$*.log || \
+	  { echo "elab: check report missing in $(ELAB)/$*.log"; exit 1; }
+	@if grep -i "warning" $(ELAB)/$*.log | grep -v "Build succeeded: 0 errors, 0 warnings"; then \
+	  echo "elab: unexpected warnings in $(ELAB)/$*.log"; exit 1; fi
 
 # SymbiYosys proofs of the small control blocks, as <folder under dv/formal>/<job>; each job
-# runs from its folder and every task must end in PASS.
+# runs from its folder and every task must end in PASS. The jobs run in parallel, and sby
+# runs a job's tasks in parallel.
 FORMAL_JOBS := common/rr_arb common/sync_fifo common/async_fifo axi/axi_idpool axi/axi_outst
-formal:
-	@rm -rf build/formal; mkdir -p build/formal
-	@set -e; for fj in $(FORMAL_JOBS); do \
-	  d=$${fj%/*}; j=$${fj#*/}; \
-	  echo "sby: $$fj"; \
-	  (cd dv/formal/$$d && sby -f --prefix $(CURDIR)/build/formal/$$j $$j.sby > /dev/null) || \
-	    { echo "formal $$fj failed: see build/formal/$$j*"; exit 1; }; \
-	  n=0; for st in build/formal/$${j}_*/status; do \
-	    head -n 1 $$st | grep -q '^PASS' || { echo "formal: $$st is not PASS"; exit 1; }; \
-	    n=$$((n + 1)); \
-	  done; [ $$n -gt 0 ] || { echo "formal $$fj: no task ran"; exit 1; }; \
-	  echo "  $$n tasks PASS"; \
-	done
+FORMAL_RUNS := $(addprefix formal-,$(FORMAL_JOBS))
+.PHONY: $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal-%:
+	@fj=$*; d=$${fj%/*}; j=$${fj#*/}; \
+	mkdir -p build/formal; rm -rf build/formal/$$j build/formal/$${j}_*; \
+	echo "sby: $$fj"; \
+	(cd dv/formal/$$d && sby -f --prefix $(CURDIR)/build/formal/$$j $$j.sby > /dev/null) || \
+	  { echo "formal $$fj failed: see build/formal/$$j*"; exit 1; }; \
+	n=0; for st in build/formal/$${j}_*/status; do \
+	  head -n 1 $$st | grep -q '^PASS' || { echo "formal: $$st is not PASS"; exit 1; }; \
+	  n=$$((n + 1)); \
+	done; [ $$n -gt 0 ] || { echo "formal $$fj: no task ran"; exit 1; }; \
+	echo "  $$fj: $$n tasks PASS"
 
 clean:
 	rm -rf build

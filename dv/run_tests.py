@@ -57,13 +57,17 @@ class Jobserver:
     """A GNU make jobserver (named pipe) holding one token per CPU slot."""
 
     def __init__(self, slots):
-        self.path = os.path.join(BUILD, "jobserver.fifo")
+        self.path = os.path.join(BUILD, "jobserver.%d.fifo" % os.getpid())
         if os.path.exists(self.path):
             os.unlink(self.path)
         os.mkfifo(self.path)
         self.fd = os.open(self.path, os.O_RDWR)
         os.write(self.fd, b"+" * slots)
         self.makeflags = "-j%d --jobserver-auth=fifo:%s" % (slots, self.path)
+
+    def close(self):
+        os.close(self.fd)
+        os.unlink(self.path)
 
     def take(self):
         while True:
@@ -260,6 +264,7 @@ def main():
         threads.append(th)
     for th in threads:
         th.join()
+    js.close()
 
     passed = sum(1 for r in results if r[1])
     kfail = sum(1 for r in results if not r[1] and r[0] in known)
