@@ -59,11 +59,15 @@ tb_ss1    storage-server with one port                 functional rows of the st
           (``-DFA_TB_PORTS=1``): 32 slots, 16 FBS      configuration (bring-up, commands, stop,
           contexts, 128-bit AXI, 32/32 outstanding,    errors, COMRESET)
           8 KB / 2 KB FIFOs, as shipped
-tb_ss     storage-server, all eight ports              all_ports, pxci_latency and the
-                                                       throughput, QoS and latency rows
-tb_bd     boot-drive (``-DFA_TB_BOOT_DRIVE``)          every boot-drive row
+tb_ss     storage-server, all eight ports              all_ports, pxci_latency, the
+                                                       throughput, QoS and latency rows and
+                                                       the register rows (``reg_*``)
+tb_bd     boot-drive (``-DFA_TB_BOOT_DRIVE``)          every boot-drive row, with the
+                                                       boot-drive register rows
 ========= ============================================ ==========================================
 
+Every top-level build holds every test, the register tests included (they were a separate
+pair of builds until their define was dropped, which saved two top-level compiles).
 ``FA_TB_PORTS=N`` overrides only ``num_ports``; the register map (CAP.NP, PI) follows it. The
 one-port build exists for simulation speed: per core cycle the eight-port design costs about
 eight times the one-port design, and the functional tests use one port at a time.

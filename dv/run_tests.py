@@ -2,7 +2,7 @@
 """Build and run the self-checking tests listed in dv/tests/tests.list.
 
 builds.list:  <build> <top module> <file list> [extra verilator arguments...]
-tests.list:   <test> <build> <cycle-watchdog seconds of wall time> [plusargs...]
+tests.list:   <test> <build> <time limit: CPU seconds> [plusargs...]
 known_issues.list: tests that fail today; each is also in the README's known-issues list.
 cpu_seconds.list:  expected CPU seconds of each build and row, used only to order the work.
 
@@ -20,6 +20,7 @@ runtime library compiles once per run; FA_CCACHE=0 turns that off.
 """
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -81,10 +82,17 @@ class Jobserver:
 
 
 def run_child(cmd, log, env=None, timeout=None):
-    """Runs cmd with output to log; returns (exit code or None on time-out, CPU seconds)."""
+    """Runs cmd with output to log; returns (exit code or None on time-out, CPU seconds).
+
+    timeout limits the CPU seconds of the child (RLIMIT_CPU), and four times that its wall
+    time, so that a loaded machine does not turn a slow row into a time-out.
+    """
+    def limit_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
+
     with open(log, "w") as f:
         p = subprocess.Popen(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=env,
-                             start_new_session=True)
+                             start_new_session=True, preexec_fn=limit_cpu if timeout else None)
     timer = None
     timed_out = []
     if timeout:
@@ -94,13 +102,16 @@ def run_child(cmd, log, env=None, timeout=None):
                 os.killpg(p.pid, signal.SIGKILL)
             except ProcessLookupError:
                 pass
-        timer = threading.Timer(timeout, kill)
+        timer = threading.Timer(4 * timeout, kill)
         timer.start()
     _, status, ru = os.wait4(p.pid, 0)
     p.returncode = os.waitstatus_to_exitcode(status)
     if timer:
         timer.cancel()
     cpu = ru.ru_utime + ru.ru_stime
+    if timeout and os.WIFSIGNALED(status) and os.WTERMSIG(status) in (signal.SIGXCPU,
+                                                                      signal.SIGKILL):
+        timed_out.append(1)
     return (None if timed_out else p.returncode), cpu
 
 
@@ -149,7 +160,7 @@ def do_run(row):
     log = os.path.join(BUILD, name + ".log")
     rc, cpu = run_child(cmd, log, timeout=tmo)
     if rc is None:
-        return False, cpu, "wall-clock time-out after %d s" % tmo
+        return False, cpu, "time-out after %d s of CPU time" % tmo
     with open(log, errors="replace") as f:
         out = f.read()
     bad = re.search(r"^(FAIL|%Error|.*Assertion failed|.*failed assertion)", out, re.M)

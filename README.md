@@ -50,10 +50,17 @@ specification, one chapter per unit, registers, integration, test plan, synthesi
 - `make test`: builds and runs every row of `dv/tests/tests.list` with `dv/run_tests.py`;
   a row passes on exit 0 with its `PASS <row>` line and no FAIL, `%Error` or assertion
   failure. Rows in `dv/tests/known_issues.list` run and are reported, but do not fail the run.
+  The runner uses one slot per CPU it may run on (`FA_TEST_JOBS=N` overrides), shares them
+  with the builds' C++ compiles through one make jobserver, starts a build's rows as soon as
+  that build is done and starts the longest work first (`dv/tests/cpu_seconds.list`). It
+  prints the CPU seconds of every build and row and the totals; with ccache installed the
+  builds of a run compile Verilator's runtime library once (cache in `build/ccache`).
 - `make elab`: Yosys (`read_slang`) reads the whole design per configuration and fails on a
   latch, a combinational loop, an undriven or multiply driven net, or any warning.
 - `make formal`: SymbiYosys proofs of the round-robin arbiter, both FIFOs, the AXI ID pool
   and the per-port outstanding caps.
+- `make lint`, `make elab` and `make formal` run their independent jobs (per configuration,
+  per proof) in parallel, one per CPU (`nproc`), unless `-j` is given.
 - Not in CI: `make synth`, `make syn-units`, `make pnr` (doc/syn.rst).
 
 ## Status
