@@ -327,8 +327,11 @@ Formal proofs
 
 dv/formal/common holds SymbiYosys jobs with small property modules (immediate assertions, as
 Yosys takes them) and an independent reference for each cell. Each job is run from that folder
-as ``sby -f --prefix <build folder>/<job> <job>.sby`` and runs every task of the file (k-induction
-with smtbmc and Bitwuzla, plus cover tasks that show the interesting states are reachable).
+as ``sby -f --prefix <build folder>/<job> <job>.sby`` and runs every task of the file (unbounded
+proofs by PDR with ABC, plus cover tasks with smtbmc and Bitwuzla that show the interesting
+states are reachable). PDR replaced k-induction with smtbmc for these three jobs: the same
+properties, proven in about 160 s of CPU in all instead of about 1,300 s (sby's process
+times, ``make formal``, on a loaded host).
 
 * ``rr_arb.sby`` (``N`` 4 and 5): grant one-hot or zero, subset of the requests, non-zero with
   a request, equal to a reference arbiter (pointer index and cyclic search); a requester that

@@ -15,7 +15,10 @@ d8: depth 16
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+# Proofs by PDR (unbounded, as k-induction was; seconds instead of minutes here),
+# covers by bounded model checking.
+prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 d4: read_slang -G DEPTH=4 -F async_fifo.f

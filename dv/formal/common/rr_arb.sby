@@ -14,7 +14,10 @@ cover: depth 16
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+# Proofs by PDR (unbounded, as k-induction was; seconds instead of minutes here),
+# covers by bounded model checking.
+prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 n4: read_slang -G N=4 -F rr_arb.f

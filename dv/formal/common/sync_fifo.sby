@@ -16,7 +16,10 @@ cover: depth 16
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+# Proofs by PDR (unbounded, as k-induction was; seconds instead of minutes here),
+# covers by bounded model checking.
+prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 flops_d4: read_slang -G DEPTH=4 -G USE_RAM=0 -F sync_fifo.f
