@@ -81,6 +81,18 @@ class Jobserver:
         os.write(self.fd, token)
 
 
+CHILDREN = set()  # process groups of running builds and rows, ended if the runner is stopped
+
+
+def stop_children(signum, frame):
+    for pgid in list(CHILDREN):
+        try:
+            os.killpg(pgid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def run_child(cmd, log, env=None, timeout=None):
     """Runs cmd with output to log; returns (exit code or None on time-out, CPU seconds).
 
@@ -93,6 +105,7 @@ def run_child(cmd, log, env=None, timeout=None):
     with open(log, "w") as f:
         p = subprocess.Popen(cmd, cwd=ROOT, stdout=f, stderr=subprocess.STDOUT, env=env,
                              start_new_session=True, preexec_fn=limit_cpu if timeout else None)
+    CHILDREN.add(p.pid)
     timer = None
     timed_out = []
     if timeout:
@@ -105,6 +118,7 @@ def run_child(cmd, log, env=None, timeout=None):
         timer = threading.Timer(4 * timeout, kill)
         timer.start()
     _, status, ru = os.wait4(p.pid, 0)
+    CHILDREN.discard(p.pid)
     p.returncode = os.waitstatus_to_exitcode(status)
     if timer:
         timer.cancel()
@@ -173,6 +187,8 @@ def do_run(row):
 
 def main():
     os.makedirs(BUILD, exist_ok=True)
+    signal.signal(signal.SIGTERM, stop_children)
+    signal.signal(signal.SIGINT, stop_children)
     only = sys.argv[1:]
     builds = {b[0]: b for b in read_list("builds.list")}
     tests = [t for t in read_list("tests.list") if not only or t[0] in only or t[1] in only]
