@@ -101,6 +101,56 @@ every time step) and the memory model's byte-wise associative array. Putting all
 in one phase (fewer time steps) was measured and gave nothing (22.49 s against 22.48 s), so
 the ports keep their own phases. Profiles: ``perf record`` on the simulation binary.
 
+Build and CI cost
+-----------------
+
+CPU time (user + system) is what CI on a two-CPU machine pays; ``dv/run_tests.py`` prints it
+for every build and row and in total, and ``dv/tests/cpu_seconds.list`` keeps the figures it
+orders the work by. What the build flow does to keep it down:
+
+* The register tests are compiled into every top-level build; their rows run on ``tb_ss``
+  and ``tb_bd`` (the eight-port and boot-drive builds they ran on before, with a define),
+  so two top-level compiles are gone.
+* Verilator's output is not concatenated (``--output-groups 0``) and its functions are split
+  (``--output-split 20000 --output-split-cfuncs 5000``), so a build's C++ compile spreads
+  over every free CPU: builds and rows share one GNU make jobserver of one slot per CPU.
+* The completion-order checker's loops over ports, slots and AXI IDs are kept as loops
+  (``verilator unroll_disable``). Unrolled, with its check inlined into each (port, slot)
+  copy, they made one C++ function of about 189,000 lines in ``tb_ss`` (18 MB, several
+  minutes of gcc at ``-O1``); the generated C++ of ``tb_ss1`` fell from 81 MB to 72 MB.
+* ccache, where installed, holds Verilator's runtime library (about 17 s of CPU per build,
+  ``verilated.cpp`` 10 s, threads 4 s, timing 3 s), so the 23 unit builds compile it once.
+* ``make lint``, ``make elab`` and ``make formal`` run their jobs in parallel; the proofs of
+  the round-robin arbiter and both FIFOs use PDR (``abc pdr``), the AXI ID pool and
+  outstanding-cap proofs keep k-induction, which is faster there (for 32 IDs, 102 s against
+  more than 25 minutes unfinished with PDR).
+
+Measured (CPU seconds; host loaded about five times over, so CPU time is inflated by
+contention and wall time means little):
+
+============================== ============== ============= ================================
+target or build                 before         after         how measured
+============================== ============== ============= ================================
+``make lint``                  98             97            ``/usr/bin/time make lint``
+                                                            (``-j2`` after)
+``make elab``                  172            (unchanged)   ``/usr/bin/time make elab``;
+                                                            storage-server 159 (read_slang
+                                                            65%), boot-drive 11
+``make formal``, common cells  1,302          163           sum of sby's per-task process
+                                                            times, 12 tasks
+``make formal``, AXI jobs      204            (unchanged)   as above, 8 tasks
+build ``regs_unit_bd``         --             779           ``make test`` (runner line);
+                                                            one 110,000-line test coroutine
+                                                            (the tasks inlined) is most of it
+unit build, runtime library    17             0 after the   gcc on the three runtime files;
+                                              first build   ccache hit
+============================== ============== ============= ================================
+
+Not measured in this form: the top-level builds after the changes (still compiling when the
+session ended), the rows' CPU seconds in a whole run, and the whole CI command on two CPUs.
+``dv/tests/cpu_seconds.list`` holds only the figures measured; the runner estimates the rest
+(a row at a quarter of its time limit, a top-level build at 1,200 s, a unit build at 60 s).
+
 Features and tests
 ------------------
 

@@ -128,6 +128,10 @@ Design limits and open measurements:
 - `fa_port` has about 630 lines, most of them instance connections, above the 600-line
   guideline.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
-  CPU), above the ten-minute aim; most of it is the C++ compile of the eight-port builds.
-  The eight-port storage-server bench runs at about 4,000 core cycles per second, so the
-  functional rows use a one-port storage-server build (doc/testplan.rst).
+  CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
+  not been measured again since, on two CPUs or otherwise (the host was loaded about five
+  times over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
+  `make elab` 172, the three common-cell proofs of `make formal` 163 instead of 1,300; the
+  top-level builds were still compiling when the session ended. The eight-port
+  storage-server bench runs at about 4,000 core cycles per second, so the functional rows
+  use a one-port storage-server build (doc/testplan.rst).
