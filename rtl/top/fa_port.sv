@@ -1,12 +1,12 @@
-// fa_port: one Serial ATA port. Instantiates the per-port units and the glue between them:
-// the receive-FIFO read port shared by fa_xport (headers, non-data FISes) and fa_dma (Data
-// FIS payloads), the transmit-FIFO write port shared the same way, the OR of the units'
-// register set/clear masks into one hw2reg, and the link-domain reset synchronizer.
+// fa_port: one Serial ATA port. Instantiates the link domain (fa_oob, fa_link and the
+// link-domain reset synchronizer), the clock crossing (fa_port_cdc: transport FIFOs, status
+// and events) and the core-clock side (fa_port_core: scheduler, transport FSM, context
+// table, DMA, received-FIS engine, error unit and the memory mux toward the arbiter).
 //
-// Domains: clk/rst_n (core) for every unit but fa_link and fa_oob, which run on phy_clk with
-// a reset synchronized here; fa_port_cdc is the only module that touches both.
+// Domains: clk/rst_n (core) for fa_port_core, phy_clk with a reset synchronized here for
+// fa_link and fa_oob; fa_port_cdc is the only module that touches both.
 //
-// Latency: the glue is combinational; each unit states its own.
+// Latency: no logic of its own but the OR of the two event sources; each unit states its own.
 module fa_port
   import fa_pkg::*;
 #(
@@ -64,9 +64,60 @@ module fa_port
   end
 
   // ---------------------------------------------------------------------------------------
+  // Signals between the domains and the units
+  // ---------------------------------------------------------------------------------------
+  // Core side of the clock crossing
+  logic                         rx_valid;
+  logic                         rx_ready;
+  logic          [      DW-1:0] rx_data;
+  fa_rx_meta_t                  rx_meta;
+  logic          [RX_CNT_W-1:0] rx_avail;
+  logic                         rx_frame_avail;
+  logic                         tx_valid;
+  logic                         tx_ready;
+  logic          [      DW-1:0] tx_data;
+  fa_tx_meta_t                  tx_meta;
+  logic          [TX_CNT_W-1:0] tx_free;
+  logic                         txs_valid;
+  logic                         txs_ready;
+  fa_tx_status_t                txs;
+  fa_link_evt_t                 evt;
+  fa_link_sts_t                 lsts;
+  fa_link_ctl_t                 lctl;
+  logic                         tx_flush;
+  logic                         tx_flush_done;
+  // Link side of the clock crossing, OOB and link layer
+  logic                         lrx_valid;
+  logic          [        31:0] lrx_data;
+  logic                         lrx_sof;
+  logic                         lrx_eof;
+  fa_rx_status_t                lrx_status;
+  logic                         lrx_overflow;
+  logic                         lrx_hold;
+  logic                         lrx_can_start;
+  logic                         ltx_valid;
+  logic                         ltx_ready;
+  logic          [        31:0] ltx_data;
+  logic                         ltx_sof;
+  logic                         ltx_eof;
+  logic                         ltx_abort;
+  logic                         ltxs_valid;
+  fa_tx_status_t                ltxs;
+  fa_link_evt_t                 link_evt;
+  fa_link_evt_t                 oob_evt;
+  fa_link_evt_t                 levt;
+  fa_link_sts_t                 llsts;
+  fa_link_ctl_t                 llctl;
+  logic                         oob_tx_en;
+  logic          [        31:0] oob_tx_data;
+  logic          [         3:0] oob_tx_charisk;
+  logic                         phy_rdy;
+  logic                         link_up;
+
+  // ---------------------------------------------------------------------------------------
   // Link-domain reset
   // ---------------------------------------------------------------------------------------
-  logic link_rst_n;
+  logic                         link_rst_n;
 
   // Taken from the primary reset, not from the core-domain synchronizer output: both assert
   // together, and the link-domain flops see the assertion even when the core synchronizer
@@ -76,167 +127,6 @@ module fa_port
       .arst_n_i(arst_n),
       .rst_n_o (link_rst_n)
   );
-
-  // ---------------------------------------------------------------------------------------
-  // Signals between the units
-  // ---------------------------------------------------------------------------------------
-  // Receive FIFO, core side
-  logic                              rx_valid;
-  logic                              rx_ready;
-  logic           [          DW-1:0] rx_data;
-  fa_rx_meta_t                       rx_meta;
-  logic           [    RX_CNT_W-1:0] rx_avail;
-  logic                              rx_frame_avail;
-  logic                              rx_sel_dma;
-  logic                              xport_rx_ready;
-  logic                              dma_rx_ready;
-  // Transmit FIFO, core side
-  logic                              tx_valid;
-  logic                              tx_ready;
-  logic           [          DW-1:0] tx_data;
-  fa_tx_meta_t                       tx_meta;
-  logic           [    TX_CNT_W-1:0] tx_free;
-  logic                              tx_sel_dma;
-  logic                              xport_tx_valid;
-  logic           [          DW-1:0] xport_tx_data;
-  fa_tx_meta_t                       xport_tx_meta;
-  logic                              dma_tx_valid;
-  logic           [          DW-1:0] dma_tx_data;
-  fa_tx_meta_t                       dma_tx_meta;
-  // Transmit status, events, link status and control (core side)
-  logic                              txs_valid;
-  logic                              txs_ready;
-  fa_tx_status_t                     txs;
-  fa_link_evt_t                      evt;
-  fa_link_sts_t                      lsts;
-  fa_link_ctl_t                      lctl;
-  logic                              tx_flush;
-  logic                              tx_flush_done;
-  // Link side
-  logic                              lrx_valid;
-  logic           [            31:0] lrx_data;
-  logic                              lrx_sof;
-  logic                              lrx_eof;
-  fa_rx_status_t                     lrx_status;
-  logic                              lrx_overflow;
-  logic                              lrx_hold;
-  logic                              lrx_can_start;
-  logic                              ltx_valid;
-  logic                              ltx_ready;
-  logic           [            31:0] ltx_data;
-  logic                              ltx_sof;
-  logic                              ltx_eof;
-  logic                              ltx_abort;
-  logic                              ltxs_valid;
-  fa_tx_status_t                     ltxs;
-  fa_link_evt_t                      link_evt;
-  fa_link_evt_t                      oob_evt;
-  fa_link_evt_t                      levt;
-  fa_link_sts_t                      llsts;
-  fa_link_ctl_t                      llctl;
-  logic                              oob_tx_en;
-  logic           [            31:0] oob_tx_data;
-  logic           [             3:0] oob_tx_charisk;
-  logic                              phy_rdy;
-  logic                              link_up;
-  // Scheduler and transport
-  logic                              desc_valid;
-  logic                              desc_ready;
-  fa_cmd_desc_t                      desc;
-  logic                              cfis_rd_buf;
-  logic           [             3:0] cfis_rd_beat;
-  logic           [          DW-1:0] cfis_rd_data;
-  logic                              cfis_release;
-  logic           [   FA_SLOT_W-1:0] sinfo_slot;
-  fa_slot_info_t                     sinfo;
-  logic                              dev_release;
-  logic           [    FA_PMP_W-1:0] dev_release_ctx;
-  logic           [  FA_MAX_CTX-1:0] dev_block;
-  logic           [FA_MAX_SLOTS-1:0] cmd_dec_clr;
-  logic           [             4:0] cmd_ccs;
-  logic                              cmd_hbf;
-  // Context table
-  logic           [    FA_PMP_W-1:0] ctx_rd_idx;
-  fa_ctx_t                           ctx_rd;
-  logic                              ctx_wr;
-  logic           [    FA_PMP_W-1:0] ctx_wr_idx;
-  fa_ctx_t                           ctx_wr_data;
-  logic                              fbs_sde_set;
-  logic           [    FA_PMP_W-1:0] fbs_dwe;
-  logic                              fbs_dec_clr;
-  logic           [FA_MAX_SLOTS-1:0] fbs_dec_slot_clr;
-  logic           [  FA_MAX_CTX-1:0] fbs_ctx_error;
-  // DMA engine
-  logic                              dcmd_valid;
-  logic                              dcmd_ready;
-  fa_dma_cmd_t                       dcmd;
-  logic                              drsp_valid;
-  fa_dma_rsp_t                       drsp;
-  logic                              dma_dps;
-  // Received-FIS engine
-  logic                              rreq_valid;
-  logic                              rreq_ready;
-  fa_rfis_req_t                      rreq;
-  logic                              cpl_valid;
-  fa_cpl_action_t                    cpl;
-  logic                              rfis_hbf;
-  logic                              dma_hbd;
-  logic                              dma_hbf;
-  // Error unit
-  fa_err_evt_t                       err_evt;
-  logic                              clo;
-  logic                              fatal;
-  logic                              flush;
-  logic                              units_idle;
-  logic           [            31:0] err_is_set;
-  logic           [            31:0] err_serr_set;
-  logic           [            31:0] err_ci_clr;
-  logic           [            31:0] err_sact_clr;
-  logic                              err_cr;
-  logic                              err_fr;
-  logic                              err_clo_clr;
-  // Idle flags
-  logic                              cmd_idle;
-  logic                              xport_idle;
-  logic                              xport_dispatch;
-  logic                              dma_idle;
-  logic                              rfis_idle;
-  logic                              mux_idle;
-  // Memory channels of the sources
-  logic                              cmd_rd_req_valid;
-  logic                              cmd_rd_req_ready;
-  fa_mem_req_t                       cmd_rd_req;
-  logic                              cmd_rd_valid;
-  logic                              dma_rd_req_valid;
-  logic                              dma_rd_req_ready;
-  fa_mem_req_t                       dma_rd_req;
-  logic                              dma_rd_valid;
-  logic           [          DW-1:0] rd_data;
-  fa_resp_e                          rd_resp;
-  logic                              rd_last;
-  fa_tag_t                           rd_tag;
-  logic                              dma_wr_req_valid;
-  logic                              dma_wr_req_ready;
-  fa_mem_req_t                       dma_wr_req;
-  logic                              dma_wd_valid;
-  logic                              dma_wd_ready;
-  logic           [          DW-1:0] dma_wd_data;
-  logic           [        DW/8-1:0] dma_wd_strb;
-  logic                              dma_wd_last;
-  logic                              dma_wc_valid;
-  logic                              fis_wr_req_valid;
-  logic                              fis_wr_req_ready;
-  fa_mem_req_t                       fis_wr_req;
-  logic                              fis_wd_valid;
-  logic                              fis_wd_ready;
-  logic           [          DW-1:0] fis_wd_data;
-  logic           [        DW/8-1:0] fis_wd_strb;
-  logic                              fis_wd_last;
-  logic                              fis_wc_valid;
-  fa_resp_e                          wc_resp;
-  fa_tag_t                           wc_tag;
-  logic           [   FA_WSEQ_W-1:0] wseq_acc;
-  logic           [   FA_WSEQ_W-1:0] wseq_done;
 
   // ---------------------------------------------------------------------------------------
   // Link domain: OOB and speed control, link layer
@@ -355,283 +245,35 @@ module fa_port
       .lctl_o          (llctl)
   );
 
-  // Receive FIFO read port: fa_dma while rx_sel_dma, fa_xport otherwise.
-  assign rx_ready = rx_sel_dma ? dma_rx_ready : xport_rx_ready;
-
-  // Transmit FIFO write port: fa_dma while tx_sel_dma, fa_xport otherwise.
-  assign tx_valid = tx_sel_dma ? dma_tx_valid : xport_tx_valid;
-  assign tx_data  = tx_sel_dma ? dma_tx_data : xport_tx_data;
-  assign tx_meta  = tx_sel_dma ? dma_tx_meta : xport_tx_meta;
-
   // ---------------------------------------------------------------------------------------
-  // Core side: scheduler, transport FSM, context table, DMA, received FIS, errors
+  // Core side
   // ---------------------------------------------------------------------------------------
-  fa_cmd #(
+  fa_port_core #(
       .CFG(CFG)
-  ) u_cmd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg2hw_i         (reg2hw_i),
-      .ccs_o            (cmd_ccs),
-      .rd_req_valid_o   (cmd_rd_req_valid),
-      .rd_req_ready_i   (cmd_rd_req_ready),
-      .rd_req_o         (cmd_rd_req),
-      .rd_valid_i       (cmd_rd_valid),
-      .rd_data_i        (rd_data),
-      .rd_resp_i        (rd_resp),
-      .rd_last_i        (rd_last),
-      .rd_tag_i         (rd_tag),
-      .desc_valid_o     (desc_valid),
-      .desc_ready_i     (desc_ready),
-      .desc_o           (desc),
-      .cfis_rd_buf_i    (cfis_rd_buf),
-      .cfis_rd_beat_i   (cfis_rd_beat),
-      .cfis_rd_data_o   (cfis_rd_data),
-      .cfis_release_i   (cfis_release),
-      .sinfo_slot_i     (sinfo_slot),
-      .sinfo_o          (sinfo),
-      .dev_release_i    (dev_release),
-      .dev_release_ctx_i(dev_release_ctx),
-      .dev_block_i      (dev_block | fbs_ctx_error),
-      .cpl_ci_clr_i     (cpl_valid ? cpl.ci_clr : '0),
-      .cpl_sact_clr_i   (cpl_valid ? cpl.sact_clr : '0),
-      .dec_clr_o        (cmd_dec_clr),
-      .flush_i          (flush),
-      .fatal_i          (fatal),
-      .idle_o           (cmd_idle),
-      .hbf_o            (cmd_hbf)
-  );
-
-  fa_xport #(
-      .CFG(CFG)
-  ) u_xport (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg2hw_i         (reg2hw_i),
-      .rx_valid_i       (rx_valid && !rx_sel_dma),
-      .rx_ready_o       (xport_rx_ready),
-      .rx_data_i        (rx_data),
-      .rx_meta_i        (rx_meta),
-      .rx_sel_dma_o     (rx_sel_dma),
-      .tx_valid_o       (xport_tx_valid),
-      .tx_ready_i       (tx_ready && !tx_sel_dma),
-      .tx_data_o        (xport_tx_data),
-      .tx_meta_o        (xport_tx_meta),
-      .tx_sel_dma_o     (tx_sel_dma),
-      .txs_valid_i      (txs_valid),
-      .txs_ready_o      (txs_ready),
-      .txs_i            (txs),
-      .evt_i            (evt),
-      .lsts_i           (lsts),
-      .desc_valid_i     (desc_valid),
-      .desc_ready_o     (desc_ready),
-      .desc_i           (desc),
-      .cfis_rd_buf_o    (cfis_rd_buf),
-      .cfis_rd_beat_o   (cfis_rd_beat),
-      .cfis_rd_data_i   (cfis_rd_data),
-      .cfis_release_o   (cfis_release),
-      .sinfo_slot_o     (sinfo_slot),
-      .sinfo_i          (sinfo),
-      .dev_release_o    (dev_release),
-      .dev_release_ctx_o(dev_release_ctx),
-      .dev_block_o      (dev_block),
-      .ctx_rd_idx_o     (ctx_rd_idx),
-      .ctx_rd_i         (ctx_rd),
-      .ctx_wr_o         (ctx_wr),
-      .ctx_wr_idx_o     (ctx_wr_idx),
-      .ctx_wr_data_o    (ctx_wr_data),
-      .dcmd_valid_o     (dcmd_valid),
-      .dcmd_ready_i     (dcmd_ready),
-      .dcmd_o           (dcmd),
-      .drsp_valid_i     (drsp_valid),
-      .drsp_i           (drsp),
-      .rreq_valid_o     (rreq_valid),
-      .rreq_ready_i     (rreq_ready),
-      .rreq_o           (rreq),
-      .err_evt_o        (err_evt),
-      .clo_i            (clo),
-      .flush_i          (flush),
-      .fatal_i          (fatal),
-      .idle_o           (xport_idle),
-      .dispatch_o       (xport_dispatch)
-  );
-
-  fa_fbs #(
-      .CFG(CFG)
-  ) u_fbs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .reg2hw_i        (reg2hw_i),
-      .sde_set_o       (fbs_sde_set),
-      .dwe_o           (fbs_dwe),
-      .dec_clr_o       (fbs_dec_clr),
-      .rd_idx_i        (ctx_rd_idx),
-      .rd_data_o       (ctx_rd),
-      .wr_en_i         (ctx_wr),
-      .wr_idx_i        (ctx_wr_idx),
-      .wr_data_i       (ctx_wr_data),
-      .xport_dispatch_i(xport_dispatch),
-      .wseq_acc_i      (wseq_acc),
-      .wseq_done_i     (wseq_done),
-      .dec_slot_clr_o  (fbs_dec_slot_clr),
-      .ctx_error_o     (fbs_ctx_error),
-      .flush_i         (flush)
-  );
-
-  fa_dma #(
-      .CFG(CFG)
-  ) u_dma (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .reg2hw_i        (reg2hw_i),
-      .dcmd_valid_i    (dcmd_valid),
-      .dcmd_ready_o    (dcmd_ready),
-      .dcmd_i          (dcmd),
-      .drsp_valid_o    (drsp_valid),
-      .drsp_o          (drsp),
-      .rx_valid_i      (rx_valid && rx_sel_dma),
-      .rx_ready_o      (dma_rx_ready),
-      .rx_data_i       (rx_data),
-      .rx_meta_i       (rx_meta),
-      .rx_avail_i      (rx_avail),
-      .rx_frame_avail_i(rx_frame_avail),
-      .tx_valid_o      (dma_tx_valid),
-      .tx_ready_i      (tx_ready && tx_sel_dma),
-      .tx_data_o       (dma_tx_data),
-      .tx_meta_o       (dma_tx_meta),
-      .tx_free_i       (tx_free),
-      .rd_req_valid_o  (dma_rd_req_valid),
-      .rd_req_ready_i  (dma_rd_req_ready),
-      .rd_req_o        (dma_rd_req),
-      .rd_valid_i      (dma_rd_valid),
-      .rd_data_i       (rd_data),
-      .rd_resp_i       (rd_resp),
-      .rd_last_i       (rd_last),
-      .rd_tag_i        (rd_tag),
-      .wr_req_valid_o  (dma_wr_req_valid),
-      .wr_req_ready_i  (dma_wr_req_ready),
-      .wr_req_o        (dma_wr_req),
-      .wd_valid_o      (dma_wd_valid),
-      .wd_ready_i      (dma_wd_ready),
-      .wd_data_o       (dma_wd_data),
-      .wd_strb_o       (dma_wd_strb),
-      .wd_last_o       (dma_wd_last),
-      .wc_valid_i      (dma_wc_valid),
-      .wc_resp_i       (wc_resp),
-      .wc_tag_i        (wc_tag),
-      .wseq_acc_i      (wseq_acc),
-      .wseq_done_i     (wseq_done),
-      .dps_o           (dma_dps),
-      .hbd_o           (dma_hbd),
-      .hbf_o           (dma_hbf),
-      .flush_i         (flush),
-      .idle_o          (dma_idle)
-  );
-
-  fa_rfis #(
-      .CFG(CFG)
-  ) u_rfis (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg2hw_i      (reg2hw_i),
-      .rreq_valid_i  (rreq_valid),
-      .rreq_ready_o  (rreq_ready),
-      .rreq_i        (rreq),
-      .wr_req_valid_o(fis_wr_req_valid),
-      .wr_req_ready_i(fis_wr_req_ready),
-      .wr_req_o      (fis_wr_req),
-      .wd_valid_o    (fis_wd_valid),
-      .wd_ready_i    (fis_wd_ready),
-      .wd_data_o     (fis_wd_data),
-      .wd_strb_o     (fis_wd_strb),
-      .wd_last_o     (fis_wd_last),
-      .wc_valid_i    (fis_wc_valid),
-      .wc_resp_i     (wc_resp),
-      .wc_tag_i      (wc_tag),
-      .wseq_acc_i    (wseq_acc),
-      .wseq_done_i   (wseq_done),
-      .wr_err_i      (dma_hbd || dma_hbf),
-      .cpl_valid_o   (cpl_valid),
-      .cpl_o         (cpl),
-      .hbf_o         (rfis_hbf),
-      .flush_i       (flush),
-      .idle_o        (rfis_idle)
-  );
-
-  assign units_idle = cmd_idle && xport_idle && dma_idle && rfis_idle && mux_idle;
-
-  fa_err #(
-      .CFG(CFG)
-  ) u_err (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg2hw_i       (reg2hw_i),
-      .is_set_o       (err_is_set),
-      .serr_set_o     (err_serr_set),
-      .ci_clr_o       (err_ci_clr),
-      .sact_clr_o     (err_sact_clr),
-      .cr_o           (err_cr),
-      .fr_o           (err_fr),
-      .clo_clr_o      (err_clo_clr),
-      .lctl_o         (lctl),
-      .evt_i          (evt),
-      .lsts_i         (lsts),
-      .err_evt_i      (err_evt),
-      .cmd_hbf_i      (cmd_hbf),
-      .rfis_hbf_i     (rfis_hbf),
-      .dma_hbd_i      (dma_hbd),
-      .dma_hbf_i      (dma_hbf),
-      .clo_o          (clo),
-      .fatal_o        (fatal),
-      .flush_o        (flush),
-      .idle_i         (units_idle),
-      .tx_flush_o     (tx_flush),
-      .tx_flush_done_i(tx_flush_done),
-      .arb_block_o    (arb_block_o),
-      .arb_blocked_i  (arb_blocked_i),
-      .arb_idle_i     (arb_idle_i)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Memory requests of the port's units toward the arbiter
-  // ---------------------------------------------------------------------------------------
-  fa_port_mem_mux #(
-      .CFG(CFG)
-  ) u_mux (
+  ) u_core (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cmd_rd_req_valid_i(cmd_rd_req_valid),
-      .cmd_rd_req_ready_o(cmd_rd_req_ready),
-      .cmd_rd_req_i      (cmd_rd_req),
-      .cmd_rd_valid_o    (cmd_rd_valid),
-      .dma_rd_req_valid_i(dma_rd_req_valid),
-      .dma_rd_req_ready_o(dma_rd_req_ready),
-      .dma_rd_req_i      (dma_rd_req),
-      .dma_rd_valid_o    (dma_rd_valid),
-      .rd_data_o         (rd_data),
-      .rd_resp_o         (rd_resp),
-      .rd_last_o         (rd_last),
-      .rd_tag_o          (rd_tag),
-      .dma_wr_req_valid_i(dma_wr_req_valid),
-      .dma_wr_req_ready_o(dma_wr_req_ready),
-      .dma_wr_req_i      (dma_wr_req),
-      .dma_wd_valid_i    (dma_wd_valid),
-      .dma_wd_ready_o    (dma_wd_ready),
-      .dma_wd_data_i     (dma_wd_data),
-      .dma_wd_strb_i     (dma_wd_strb),
-      .dma_wd_last_i     (dma_wd_last),
-      .dma_wc_valid_o    (dma_wc_valid),
-      .fis_wr_req_valid_i(fis_wr_req_valid),
-      .fis_wr_req_ready_o(fis_wr_req_ready),
-      .fis_wr_req_i      (fis_wr_req),
-      .fis_wd_valid_i    (fis_wd_valid),
-      .fis_wd_ready_o    (fis_wd_ready),
-      .fis_wd_data_i     (fis_wd_data),
-      .fis_wd_strb_i     (fis_wd_strb),
-      .fis_wd_last_i     (fis_wd_last),
-      .fis_wc_valid_o    (fis_wc_valid),
-      .wc_resp_o         (wc_resp),
-      .wc_tag_o          (wc_tag),
+      .reg2hw_i          (reg2hw_i),
+      .hw2reg_o          (hw2reg_o),
+      .rx_valid_i        (rx_valid),
+      .rx_ready_o        (rx_ready),
+      .rx_data_i         (rx_data),
+      .rx_meta_i         (rx_meta),
+      .rx_avail_i        (rx_avail),
+      .rx_frame_avail_i  (rx_frame_avail),
+      .tx_valid_o        (tx_valid),
+      .tx_ready_i        (tx_ready),
+      .tx_data_o         (tx_data),
+      .tx_meta_o         (tx_meta),
+      .tx_free_i         (tx_free),
+      .txs_valid_i       (txs_valid),
+      .txs_ready_o       (txs_ready),
+      .txs_i             (txs),
+      .evt_i             (evt),
+      .lsts_i            (lsts),
+      .lctl_o            (lctl),
+      .tx_flush_o        (tx_flush),
+      .tx_flush_done_i   (tx_flush_done),
       .arb_rd_req_valid_o(arb_rd_req_valid_o),
       .arb_rd_req_ready_i(arb_rd_req_ready_i),
       .arb_rd_req_o      (arb_rd_req_o),
@@ -652,58 +294,15 @@ module fa_port
       .arb_wc_valid_i    (arb_wc_valid_i),
       .arb_wc_resp_i     (arb_wc_resp_i),
       .arb_wc_tag_i      (arb_wc_tag_i),
-      .wseq_acc_o        (wseq_acc),
-      .wseq_done_o       (wseq_done),
-      .idle_o            (mux_idle)
+      .arb_block_o       (arb_block_o),
+      .arb_blocked_i     (arb_blocked_i),
+      .arb_idle_i        (arb_idle_i)
   );
 
-  // ---------------------------------------------------------------------------------------
-  // Register updates: the OR of every unit's masks. Every PxCI/PxSACT clear of a sent slot
-  // is fenced behind the port's writes: completions by fa_rfis, PxFBS.DEC by fa_fbs; the
-  // error unit clears only a stopped port, and fa_cmd's DEC clear covers unsent slots.
-  // ---------------------------------------------------------------------------------------
-  logic [31:0] cpl_ci_clr;
-  logic [31:0] cpl_sact_clr;
-  logic [31:0] cpl_is_set;
-  logic [31:0] dps_is_set;
-
-  assign cpl_ci_clr   = cpl_valid ? cpl.ci_clr : '0;
-  assign cpl_sact_clr = cpl_valid ? cpl.sact_clr : '0;
-  assign cpl_is_set   = cpl_valid ? cpl.is_set : '0;
-  assign dps_is_set   = dma_dps ? (32'd1 << FA_PXIS_DPS) : '0;
-
-  always_comb begin
-    hw2reg_o = '0;
-    hw2reg_o.ci_clr = cpl_ci_clr | err_ci_clr | cmd_dec_clr | fbs_dec_slot_clr;
-    hw2reg_o.sact_clr = cpl_sact_clr | err_sact_clr | cmd_dec_clr | fbs_dec_slot_clr;
-    hw2reg_o.is_set = cpl_is_set | err_is_set | dps_is_set;
-    hw2reg_o.serr_set = err_serr_set;
-    hw2reg_o.tfd_we = cpl_valid && cpl.tfd_we;
-    hw2reg_o.tfd_sts = cpl.tfd_sts;
-    hw2reg_o.tfd_err = cpl.tfd_err;
-    hw2reg_o.sig_we = cpl_valid && cpl.sig_we;
-    hw2reg_o.sig = cpl.sig;
-    hw2reg_o.sntf_set = cpl_valid ? cpl.sntf_set : '0;
-    hw2reg_o.ssts_det = lsts.det;
-    hw2reg_o.ssts_spd = lsts.spd;
-    hw2reg_o.ssts_ipm = lsts.ipm;
-    hw2reg_o.cmd_cr = err_cr;
-    hw2reg_o.cmd_fr = err_fr;
-    hw2reg_o.cmd_ccs = cmd_ccs;
-    hw2reg_o.cmd_cps = lsts.present;
-    hw2reg_o.cmd_clo_clr = err_clo_clr;
-    hw2reg_o.fbs_sde_set = fbs_sde_set;
-    hw2reg_o.fbs_dwe = fbs_dwe;
-    hw2reg_o.fbs_dec_clr = fbs_dec_clr;
-  end
-
 `ifndef SYNTHESIS
-  // The two writers of the transmit FIFO never offer data at the same time: an entry from
-  // the unselected one would be lost.
-  a_tx_owner_xport :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_sel_dma |-> !xport_tx_valid);
-  a_tx_owner_dma :
-  assert property (@(posedge clk) disable iff (!rst_n) !tx_sel_dma |-> !dma_tx_valid);
+  // The link-domain reset follows the asynchronous reset input without waiting for a clock.
+  a_link_rst_follows :
+  assert property (@(posedge phy_clk) !arst_n |-> !link_rst_n);
 `endif
 
 endmodule

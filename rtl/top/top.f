@@ -1,3 +1,4 @@
+rtl/top/fa_port_core.sv
 rtl/top/fa_port.sv
 rtl/top/fa_ahci_top.sv
 rtl/top/fa_ahci_flat.sv
