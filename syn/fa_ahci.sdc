@@ -109,7 +109,7 @@ if {[llength $fa_all_clocks] > 1} {
 # Ports in a link domain, as name prefixes with the clock they belong to; every other port
 # belongs to the core clock (or, in a link-domain unit, to its only clock).
 set fa_port_rules {}
-if {$fa_design eq "fa_port"} {
+if {$fa_design eq "fa_port" || $fa_design eq "fa_port_proxy_syn"} {
   lappend fa_port_rules phy_tx_o phy_clk phy_rx_i phy_clk
 } elseif {$fa_design eq "fa_port_cdc"} {
   foreach pfx {link_rst_n lrx_ ltx_ ltxs_ levt_i lsts_i lctl_o} {

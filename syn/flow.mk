@@ -2,6 +2,7 @@
 #
 #   make synth                       storage-server top: synthesis, then OpenSTA at WC and BC
 #   make synth SYNTH_TOP=fa_axi_arb  one unit, same configuration and SDC
+#   make synth-proxy                 storage-server timing proxy: one fa_port, fa_regs, fa_axi_arb
 #   make syn-units                   every unit of SYN_UNITS in turn, then a summary
 #   make pnr                         boot-drive layout through routing, OpenSTA at WC and BC:
 #                                    unit by unit (PNR_TOPS), then a summary
@@ -69,7 +70,13 @@ define syn_sta
 	done
 endef
 
-.PHONY: synth pnr syn-units syn-pnr-one syn-slang syn-check-flow syn-clean
+# Timing proxy of the storage-server top (doc/syn.rst, "Timing proxy"): one complete fa_port
+# with fa_regs and fa_axi_arb, synthesized flat and timed like make synth.
+synth-proxy:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth \
+	  SYNTH_TOP=fa_port_proxy_syn SYNTH_CFG=storage_server
+
+.PHONY: synth-proxy synth pnr syn-units syn-pnr-one syn-slang syn-check-flow syn-clean
 
 syn-check-flow:
 	@test -f $(FLOW_HOME)/Makefile || { echo "OpenROAD flow not found in FLOW_HOME=$(FLOW_HOME)"; \

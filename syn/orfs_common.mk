@@ -17,7 +17,8 @@ FA_TOP ?= fa_ahci_storage_server
 export PLATFORM = asap7
 export DESIGN_NAME = $(if $(filter $(FA_TOP),$(FA_WRAPPED_UNITS)),$(FA_TOP)_syn,$(FA_TOP))
 export DESIGN_NICKNAME = $(FA_TOP)
-export VERILOG_FILES = $(FA_RTL_FILES) $(FA_SYN_DIR)/fa_axi_arb_syn.sv $(FA_SYN_DIR)/fa_regs_syn.sv
+export VERILOG_FILES = $(FA_RTL_FILES) $(FA_SYN_DIR)/fa_axi_arb_syn.sv $(FA_SYN_DIR)/fa_regs_syn.sv \
+  $(FA_SYN_DIR)/fa_port_proxy_syn.sv
 export VERILOG_INCLUDE_DIRS = $(FA_ROOT)/rtl/pkg
 export VERILOG_DEFINES = -DSYNTHESIS
 # The shipped tops bind their own configuration; a unit takes the one of this file.
