@@ -64,7 +64,11 @@ top level, port wrapper, config wrappers     rtl/top      both   -
 
 Hierarchy: ``fa_ahci_storage_server`` / ``fa_ahci_boot_drive`` (configuration wrappers) ->
 ``fa_ahci_flat`` (flat AMBA ports, struct binding) -> ``fa_ahci_top`` -> ``fa_regs``,
-``fa_axi_arb``, ``fa_port`` x NP -> per-port units.
+``fa_axi_arb``, ``fa_port`` x NP. ``fa_port`` holds the link domain (``fa_oob``, ``fa_link``
+and the link reset synchronizer), the clock crossing ``fa_port_cdc`` and ``fa_port_core``,
+the core side: ``fa_cmd``, ``fa_xport``, ``fa_fbs``, ``fa_dma``, ``fa_rfis``, ``fa_err``,
+``fa_port_mem_mux``, the sharing of the FIFO ports between ``fa_xport`` and ``fa_dma`` and
+the OR of the units' register masks.
 
 Clock and reset domains
 -----------------------

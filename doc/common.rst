@@ -160,7 +160,13 @@ smaller arrays stay behavioural. This is the one point where arrays map to macro
 * Choice of macro: among the macros of the wrapper's kind, the one whose tiles cover the least
   placement area, ``slices x banks x (LEF width + 4 um) x (LEF height + 4 um)`` (the flow's
   2 um macro halo on each side), among those that need at most eight depth banks. When none
-  does, elaboration stops with ``no macro mapping for a <DEPTH> x <WIDTH> array``.
+  does, elaboration stops with ``no macro mapping for a <DEPTH> x <WIDTH> array``. The rule is
+  one constant function, ``fa_ram_pkg::fa_ram_pick_macro``, called by both tiling wrappers at
+  elaboration; ``fa_ram_pkg`` (rtl/common) also holds the two macro tables
+  (``FA_RAM_FAKERAM7`` for ``fa_ram_1p``, ``FA_RAM_REGFILE`` for ``fa_ram_1r1w_2clk``: words,
+  bits and LEF size of each macro, in the order of the wrapper's instance case), the 4,096-bit
+  limit, the bank limit and the halo. A wrapper refers to the package only under
+  ``FA_RAM_MACROS``.
 * Tiling: ``ceil(WIDTH / macro width)`` width slices side by side, the last one padded (its
   padding bits are written as zero and never read); ``ceil(DEPTH / macro depth)`` depth banks,
   selected by the address bits above the macro's address. Only the addressed bank gets the
@@ -204,7 +210,10 @@ smaller arrays stay behavioural. This is the one point where arrays map to macro
   random reads and writes against a reference array at the six shapes above and at shapes that
   reach the other macros, three banks and depths that are not a power of two; the tiling of
   each shape is checked against the rule above, computed by the bench on its own. The
-  asynchronous FIFO bench also runs on the macro-mapped 64 x 73 RAM.
+  asynchronous FIFO bench also runs on the macro-mapped 64 x 73 RAM. The three benches share
+  ``fa_ram_tb_pkg`` (random streams, reference array, the expected tiling and its check, the
+  per-bank read coverage check) and ``fa_ram_tb_clk`` (clock with a period that may change
+  between edges, and the cycle watchdog).
 
 fa_clk_gate
 -----------

@@ -44,8 +44,12 @@ Block diagram
 
 Sub-modules: ``fa_dma_prd`` (PRD window and fetch), ``fa_dma_plan`` (position walk and
 burst planning, shared by RX and TX), ``fa_dma_wr`` (memory write path: receive FIFO to
-write bursts, and the PRDBC beat), ``fa_dma_rd`` (memory read path: read bursts to the
-transmit FIFO). ``fa_dma`` is the glue.
+write bursts, and the PRDBC beat) with ``fa_dma_wr_in`` (its ingest: receive FIFO to the
+staging FIFO, frame state, the U and E byte accounting and the descriptor take decision),
+``fa_dma_rd`` (memory read path: read bursts to the transmit FIFO), ``fa_dma_wcpl`` (write
+completions: outstanding count, completions still due to earlier operations, HBDS/HBFS
+pulses and the two DPS records). ``fa_dma`` sequences the operation, selects the read request
+and builds the response.
 
 Ports
 -----

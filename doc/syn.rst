@@ -23,6 +23,8 @@ file                             content
 ``syn/sta.tcl``                  OpenSTA script: one netlist at one corner, summary and reports
 ``syn/fa_axi_arb_syn.sv``        ``fa_axi_arb`` with its AXI4 struct types bound from ``CFG``
 ``syn/fa_regs_syn.sv``           ``fa_regs`` with its AXI4-Lite struct types bound from ``CFG``
+``syn/fa_port_proxy_syn.sv``     timing proxy: one ``fa_port`` with ``fa_regs`` and
+                                 ``fa_axi_arb`` (synthesis only)
 ================================ =============================================================
 
 Requirements: the OpenROAD flow scripts checked out in ``FLOW_HOME`` (default
@@ -51,6 +53,10 @@ Targets
     flow's synthesis step sees it. Before placement the reset trees are unbuffered, so only
     data pins are timed; recovery and removal checks come with ``make pnr``. Wires and clock
     skew make the routed slack smaller than this figure.
+
+``make synth-proxy``
+    ``make synth SYNTH_TOP=fa_port_proxy_syn``: the timing proxy of the storage-server top
+    (see "Timing proxy" below), with the same reports.
 
 ``make syn-units``
     ``make synth`` for every unit of ``SYN_UNITS`` (``fa_axi_arb``, ``fa_regs``, ``fa_cmd``,
@@ -83,13 +89,15 @@ Targets
 Configurations
 --------------
 
-storage-server (``make synth``, ``make syn-units``)
-    Synthesis and timing only. The receive and transmit FIFOs (512 x 137 and 128 x 133 bits)
-    and the read reorder buffer of the arbiter (512 x 130 bits) are larger than the 4,096 bits
-    the flow builds from flops; ``SYNTH_MOCK_LARGE_MEMORIES`` shrinks each such array to one
-    row (listed in ``mocked_memories.rpt``). The logic around each array is mapped and timed;
-    the array itself stands for a RAM macro and is not modelled, so its access time and its
-    read multiplexer are not in these figures.
+storage-server (``make synth``, ``make synth-proxy``, ``make syn-units``)
+    Synthesis and timing only. ``FA_RAM_MACROS`` is defined: the receive and transmit FIFOs
+    (512 x 137 and 128 x 133 bits) and the read reorder buffer of the arbiter (512 x 130 bits)
+    are tiled by the RAM wrappers onto ``fakeregfile_128x64`` macros (12, 3 and 12 of them), so
+    the macros' clock-to-output and the wrappers' bank multiplexers are timed.
+    ``SYNTH_MOCK_LARGE_MEMORIES`` stays set as a net: an array over 4,096 bits that does not go
+    through a wrapper is shrunk to one row and listed in ``mocked_memories.rpt`` (the logic
+    around it is mapped and timed, the array is not). The unit figures of "Measured results"
+    below were taken before this change, with the three arrays mocked.
 
 boot-drive (``make pnr``)
     ``FA_RAM_MACROS`` is defined: the RAM wrappers tile every array of more than 4,096 bits
@@ -140,6 +148,27 @@ Exceptions, each with its reason
 
     A crossing outside the common cells keeps the closest edge pair of the two clocks as its
     requirement: it fails and shows in the reports.
+
+Timing proxy
+------------
+
+The whole storage-server top maps to about 1.2 million cells (eight ports of about 137,000
+cells, the arbiter and the register unit, from the unit figures below). At about 3 minutes of
+synthesis per 90,000 cells and with the memory that size needs, it does not fit a shared
+eight-core, 23 GB machine within a working session, so it has not been synthesized. The paths
+that cross units are timed instead on ``syn/fa_port_proxy_syn.sv`` (``make synth-proxy``):
+one complete ``fa_port`` (port 0) in the storage-server configuration, ``fa_regs`` with all
+eight port banks and ``fa_axi_arb`` with all eight ports, wired as in ``fa_ahci_top``. Ports 1
+to 7 are not built: their arbiter channel sets and their register-unit inputs are ports of the
+proxy, and their register outputs leave through ports; they carry the SDC's boundary budget,
+as the registered outputs of a real ``fa_port`` would. The proxy is synthesis-only (it is not
+in ``rtl/``). What it times that the unit runs do not: command fetch into the transport
+(``fa_cmd`` descriptor into ``fa_xport``), the AXI4-Lite path through ``fa_regs`` into the
+port units, ``fa_port_mem_mux`` into the arbiter's pick, and the arbiter's request eligibility
+from the port's request and the QoS registers. The synthesis is flat (the flow's default);
+flop names keep the instance path, so flops are counted by unit from the netlist, while the
+combinational cells that abc creates carry no instance path and are counted for the whole
+proxy only.
 
 Measured results
 ----------------

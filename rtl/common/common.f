@@ -3,6 +3,7 @@ rtl/common/fa_rst_sync.sv
 rtl/common/fa_pulse_sync.sv
 rtl/common/fa_event_sync.sv
 rtl/common/fa_bus_sync.sv
+rtl/common/fa_ram_pkg.sv
 rtl/common/fa_ram_1p.sv
 rtl/common/fa_ram_1r1w.sv
 rtl/common/fa_ram_1r1w_2clk.sv

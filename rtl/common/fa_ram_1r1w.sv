@@ -78,18 +78,28 @@ module fa_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // The checks start at the second edge of their clock. A caller's flop whose asynchronous
+  // reset is low from time zero sees no falling reset edge in simulation and keeps its random
+  // initial value up to the first clock edge (in silicon the low reset level holds it from
+  // power-up); a reset held low at that edge has reset every caller flop, so no access after
+  // reset goes unchecked. The flags are simulation-only, with an initial value and no reset.
+  /* verilator lint_off PROCASSINIT */
+  bit chk_armed = 1'b0;  // a clk edge has passed
+  always @(posedge clk) chk_armed <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
   // verilog_format: off  // keep each property on its own readable lines
   // Accesses stay inside the array (checked where DEPTH is not a power of two).
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_check_range
     a_waddr_in_range :
-    assert property (@(posedge clk) we_i |-> 32'(waddr_i) < DEPTH);
+    assert property (@(posedge clk) chk_armed && we_i |-> 32'(waddr_i) < DEPTH);
     a_raddr_in_range :
-    assert property (@(posedge clk) re_i |-> 32'(raddr_i) < DEPTH);
+    assert property (@(posedge clk) chk_armed && re_i |-> 32'(raddr_i) < DEPTH);
   end
 
   // No read of the address being written in the same cycle.
   a_no_read_during_write :
-  assert property (@(posedge clk) re_i && we_i |-> raddr_i != waddr_i);
+  assert property (@(posedge clk) chk_armed && re_i && we_i |-> raddr_i != waddr_i);
   // verilog_format: on
 `endif
 

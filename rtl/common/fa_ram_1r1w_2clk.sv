@@ -34,43 +34,13 @@ module fa_ram_1r1w_2clk #(
 
 `ifdef FA_RAM_MACROS
   localparam int unsigned AddrWidth = $clog2(DEPTH);
-  localparam int unsigned FlowMaxBits = 4096;  // largest array the flow builds from flops
-  localparam bit UseMacros = (WIDTH * DEPTH > FlowMaxBits);
-
-  // fakeregfile macros of the platform: words, bits, and LEF size in units of 10 nm.
-  localparam int unsigned NumMacros = 3;
-  localparam int unsigned MacroDepths[NumMacros] = '{32, 64, 128};
-  localparam int unsigned MacroWidths[NumMacros] = '{46, 64, 64};
-  localparam longint unsigned MacroSizeX[NumMacros] = '{608, 836, 836};
-  localparam longint unsigned MacroSizeY[NumMacros] = '{1680, 2800, 3360};
-  localparam longint unsigned MacroHalo = 200;  // placement halo on each side (2 um)
-  // Read-data mux after the macro outputs: at most this many banks, so that macro clock to
-  // output, the bank mux and the hold mux fit well inside one 500 MHz cycle.
-  localparam int unsigned MaxBanks = 8;
-
-  // The macro that holds the array in the least placement area (macro footprints with their
-  // halo), among those needing at most MaxBanks banks; NumMacros when none does. Evaluated at
-  // elaboration only.
-  function automatic int unsigned pick_macro();
-    int unsigned     best;
-    longint unsigned best_area;
-    int unsigned     cols;
-    int unsigned     banks;
-    longint unsigned area;
-    best      = NumMacros;
-    best_area = 0;
-    for (int unsigned m = 0; m < NumMacros; m++) begin
-      cols = (WIDTH + MacroWidths[m] - 1) / MacroWidths[m];
-      banks = (DEPTH + MacroDepths[m] - 1) / MacroDepths[m];
-      area  = longint'(cols) * longint'(banks) * (MacroSizeX[m] + 2 * MacroHalo) *
-          (MacroSizeY[m] + 2 * MacroHalo);
-      if (banks <= MaxBanks && (best == NumMacros || area < best_area)) begin
-        best      = m;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit UseMacros = (WIDTH * DEPTH > fa_ram_pkg::FA_RAM_FLOW_MAX_BITS);
+  // The macro of fa_ram_pkg::FA_RAM_REGFILE for this shape (fa_ram_pkg::fa_ram_pick_macro).
+  localparam int unsigned NumMacros = fa_ram_pkg::FA_RAM_REGFILE_NUM;
+  localparam int unsigned MaxBanks = fa_ram_pkg::FA_RAM_MAX_BANKS;
+  localparam int unsigned Picked = fa_ram_pkg::fa_ram_pick_macro(
+      fa_ram_pkg::FA_RAM_REGFILE, NumMacros, WIDTH, DEPTH
+  );
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -101,13 +71,16 @@ module fa_ram_1r1w_2clk #(
     // -------------------------------------------------------------------------------------------
     // Tiling onto fakeregfile macros
     // -------------------------------------------------------------------------------------------
-    localparam int unsigned Picked = pick_macro();
     localparam int unsigned Macro = (Picked < NumMacros) ? Picked : 0;
-    localparam int unsigned MacroWidth = MacroWidths[Macro];
-    localparam int unsigned MacroDepth = MacroDepths[Macro];
+    localparam int unsigned MacroWidth = fa_ram_pkg::FA_RAM_REGFILE[Macro].width;
+    localparam int unsigned MacroDepth = fa_ram_pkg::FA_RAM_REGFILE[Macro].depth;
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = fa_ram_pkg::fa_ram_cols(
+        fa_ram_pkg::FA_RAM_REGFILE[Macro], WIDTH
+    );
+    localparam int unsigned Banks = fa_ram_pkg::fa_ram_banks(
+        fa_ram_pkg::FA_RAM_REGFILE[Macro], DEPTH
+    );
     localparam int unsigned PadWidth = Cols * MacroWidth;
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
@@ -242,13 +215,24 @@ module fa_ram_1r1w_2clk #(
   end
 
 `ifndef SYNTHESIS
+  // The checks start at the second edge of their clock. A caller's flop whose asynchronous
+  // reset is low from time zero sees no falling reset edge in simulation and keeps its random
+  // initial value up to the first clock edge (in silicon the low reset level holds it from
+  // power-up); a reset held low at that edge has reset every caller flop, so no access after
+  // reset goes unchecked. The flags are simulation-only, with an initial value and no reset.
   // verilog_format: off  // keep each property on its own readable lines
   // Accesses stay inside the array (checked where DEPTH is not a power of two).
   if ((DEPTH & (DEPTH - 1)) != 0) begin : g_check_range
+    /* verilator lint_off PROCASSINIT */
+    bit wchk_armed = 1'b0;  // a wclk edge has passed
+    always @(posedge wclk) wchk_armed <= 1'b1;
+    bit rchk_armed = 1'b0;  // a rclk edge has passed
+    always @(posedge rclk) rchk_armed <= 1'b1;
+    /* verilator lint_on PROCASSINIT */
     a_waddr_in_range :
-    assert property (@(posedge wclk) we_i |-> 32'(waddr_i) < DEPTH);
+    assert property (@(posedge wclk) wchk_armed && we_i |-> 32'(waddr_i) < DEPTH);
     a_raddr_in_range :
-    assert property (@(posedge rclk) re_i |-> 32'(raddr_i) < DEPTH);
+    assert property (@(posedge rclk) rchk_armed && re_i |-> 32'(raddr_i) < DEPTH);
   end
   // verilog_format: on
 `endif

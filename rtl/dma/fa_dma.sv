@@ -174,19 +174,8 @@ module fa_dma
   logic [1:0] rlock_q;
   logic rd_fire;
   // Write completions and DPS
-  logic [WOUT_W-1:0] wout_q;
-  logic [WOUT_W-1:0] wc_old_cnt_q;  // completions still due to writes of earlier operations
-  logic wc_err;
-  logic hbd_q;
-  logic hbf_q;
-  logic acc_irq_q;
-  logic rec0_vld_q;
-  logic [FA_WSEQ_W-1:0] rec0_q;
-  logic rec1_vld_q;
-  logic [FA_WSEQ_W-1:0] rec1_q;
-  logic [FA_WSEQ_W-1:0] rec0_dist;
-  logic rec0_reached;
-  logic dps_q;
+  logic wcpl_data_err;
+  logic wout_zero;
   logic idle_q;
 
   // reg2hw_i: only PxCLB is used. Tags: routing needs only the source; this unit always
@@ -271,8 +260,7 @@ module fa_dma
         if (plan_done) begin
           plan_done_q <= 1'b1;
         end
-        if ((state_q == T_RUN) && ((op_rx && wc_err && (wc_tag_i.src == FA_SRC_DATA) &&
-                                    (wc_old_cnt_q == '0)) || (op_tx && rdu_err))) begin
+        if ((state_q == T_RUN) && ((op_rx && wcpl_data_err) || (op_tx && rdu_err))) begin
           data_err_q <= 1'b1;
         end
         if (imm_take) begin
@@ -536,77 +524,37 @@ module fa_dma
   // ---------------------------------------------------------------------------------------
   // Write completions, host bus error pulses, DPS fences
   // ---------------------------------------------------------------------------------------
-  assign wc_err = wc_valid_i && ((wc_resp_i == FA_RESP_SLVERR) || (wc_resp_i == FA_RESP_DECERR));
-
-  // reached: wseq_done_i is at or past the record (compare modulo: fewer than 128 open).
-  assign rec0_dist = wseq_done_i - rec0_q;
-  assign rec0_reached = rec0_vld_q && !rec0_dist[FA_WSEQ_W-1];
+  fa_dma_wcpl #(
+      .WOUT_W(WOUT_W)
+  ) u_wcpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_i    (start),
+      .flush_i    (flush_i),
+      .wr_fire_i  (wr_fire),
+      .wr_irq_i   (wr_req_irq),
+      .wc_valid_i (wc_valid_i),
+      .wc_resp_i  (wc_resp_i),
+      .wc_src_i   (wc_tag_i.src),
+      .wseq_acc_i (wseq_acc_i),
+      .wseq_done_i(wseq_done_i),
+      .rd_dps_i   (rdu_dps),
+      .data_err_o (wcpl_data_err),
+      .wout_zero_o(wout_zero),
+      .dps_o      (dps_o),
+      .hbd_o      (hbd_o),
+      .hbf_o      (hbf_o)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wout_q       <= '0;
-      wc_old_cnt_q <= '0;
-      hbd_q        <= 1'b0;
-      hbf_q        <= 1'b0;
-      acc_irq_q    <= 1'b0;
-      rec0_vld_q   <= 1'b0;
-      rec0_q       <= '0;
-      rec1_vld_q   <= 1'b0;
-      rec1_q       <= '0;
-      dps_q        <= 1'b0;
-      idle_q       <= 1'b0;
+      idle_q <= 1'b0;
     end else begin
-      wout_q <= wout_q + WOUT_W'(wr_fire) - WOUT_W'(wc_valid_i);
-      // Completions return in order: the first wc_old_cnt_q after a start belong to writes of
-      // earlier operations, whose errors only pulse hbd_o/hbf_o.
-      if (start) begin
-        wc_old_cnt_q <= wout_q - WOUT_W'(wc_valid_i);
-      end else if (wc_valid_i && (wc_old_cnt_q != '0)) begin
-        wc_old_cnt_q <= wc_old_cnt_q - WOUT_W'(1);
-      end
-      hbd_q     <= wc_err && (wc_tag_i.src == FA_SRC_DATA);
-      hbf_q     <= wc_err && (wc_tag_i.src == FA_SRC_PRDBC);
-      // The port mux counts an accepted write in wseq_acc_i one cycle later, so the record
-      // is taken then and includes the entry's last write.
-      acc_irq_q <= wr_fire && wr_req_irq && !flush_i;
-      dps_q     <= rec0_reached || rdu_dps;
-      if (flush_i) begin
-        rec0_vld_q <= 1'b0;
-        rec1_vld_q <= 1'b0;
-      end else begin
-        // Oldest record reached: the next moves up. A new record goes into the first free
-        // place after that; with both taken it replaces the newer one (the pulses merge).
-        if (rec0_reached) begin
-          rec0_vld_q <= rec1_vld_q;
-          rec0_q     <= rec1_q;
-          rec1_vld_q <= 1'b0;
-          if (acc_irq_q) begin
-            if (rec1_vld_q) begin
-              rec1_vld_q <= 1'b1;
-              rec1_q     <= wseq_acc_i;
-            end else begin
-              rec0_vld_q <= 1'b1;
-              rec0_q     <= wseq_acc_i;
-            end
-          end
-        end else if (acc_irq_q) begin
-          if (!rec0_vld_q) begin
-            rec0_vld_q <= 1'b1;
-            rec0_q     <= wseq_acc_i;
-          end else begin
-            rec1_vld_q <= 1'b1;
-            rec1_q     <= wseq_acc_i;
-          end
-        end
-      end
-      idle_q <= (state_q == T_IDLE) && plan_idle && prd_idle && rdu_idle && wr_idle &&
-          (wout_q == '0) && (rlock_q == '0);
+      idle_q <= (state_q == T_IDLE) && plan_idle && prd_idle && rdu_idle && wr_idle && wout_zero &&
+          (rlock_q == '0);
     end
   end
 
-  assign dps_o  = dps_q;
-  assign hbd_o  = hbd_q;
-  assign hbf_o  = hbf_q;
   assign idle_o = idle_q;
 
   // ---------------------------------------------------------------------------------------
@@ -628,12 +576,6 @@ module fa_dma
   a_rd_src :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid_i |-> (rd_tag_i.src == FA_SRC_PRD) || (rd_tag_i.src == FA_SRC_DATA));
-  a_wc_src :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wc_valid_i |-> (wout_q != '0) &&
-        ((wc_tag_i.src == FA_SRC_DATA) || (wc_tag_i.src == FA_SRC_PRDBC)));
-  a_wout_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) wout_q <= WOUT_W'(64));
   a_rsp_with_op :
   assert property (@(posedge clk) disable iff (!rst_n)
     (answer || answer_stop) |-> (state_q == T_RUN) || (state_q == T_STOP));

@@ -2,11 +2,11 @@
 // byte-count beat (PRDBC, pushed straight into the request queue and the write data FIFO).
 //
 // Function: while an RX operation is open, receive entries are popped into a staging FIFO
-// up to and including the frame's eof entry. Burst descriptors (one-cycle offers) are taken
-// only when every byte is already popped or countable in the receive FIFO. A two-stage
-// generator turns each descriptor into beats: G1 decides pops and the beat's byte range and
-// rotate amount, G2 rotates the current and previous staging entries to the memory lanes and
-// builds the strobes. The burst's request enters the request queue together with its first
+// up to and including the frame's eof entry; burst descriptors (one-cycle offers) are taken
+// only when every byte is already popped or countable in the receive FIFO (both in
+// fa_dma_wr_in). A two-stage generator turns each descriptor into beats: G1 decides pops and
+// the beat's byte range and rotate amount, G2 rotates the current and previous staging
+// entries to the memory lanes and builds the strobes. The burst's request enters the request queue together with its first
 // beat, so a request is offered only once its first beat is ready. After the last descriptor
 // (finish_i) the rest of the frame is dropped up to and including the eof entry.
 // Latency: descriptor taken to its request offered: 3 cycles with data present; then one
@@ -73,12 +73,9 @@ module fa_dma_wr
   localparam int unsigned DWB = DW / 8;
   localparam int unsigned NDW = DW / 32;
   localparam int unsigned LW = $clog2(DWB);
-  localparam int unsigned MAXB = fa_max_beats(CFG);
-  localparam int unsigned STG_DEPTH = MAXB + 4;
   localparam int unsigned DESC_DEPTH = 2;
   localparam int unsigned WQ_DEPTH = 2;
   localparam int unsigned WD_DEPTH = 4;
-  localparam int unsigned UNPL_SAT = 16383;  // U saturation (bytes)
 
   if (!fa_cfg_valid(CFG)) begin : g_cfg_check
     $error("fa_dma_wr: invalid configuration");
@@ -98,11 +95,6 @@ module fa_dma_wr
   } desc_t;
 
   typedef struct packed {
-    logic [DW-1:0] data;
-    logic          eof;
-  } stg_t;
-
-  typedef struct packed {
     fa_mem_req_t req;
     logic        irq;
   } wq_t;
@@ -119,210 +111,112 @@ module fa_dma_wr
     G_DRAIN = 2'd2
   } gen_state_e;
 
-  // Ingest and frame state
-  logic                                 rx_pop;
-  logic                                 frame_end_q;  // eof entry popped
-  logic                                 frame_end_d;
-  fa_rx_status_t                        status_q;
-  logic          [                15:0] unpl_q;  // U, two's complement
-  logic          [                15:0] ext_q;  // E: payload bytes countable in the receive FIFO
-  logic          [          RxCntW-1:0] rx_left;
-  logic          [          RxCntW-1:0] cnt1_q;  // entries of the count one cycle ago, left
-  logic          [          RxCntW-1:0] cnt2_q;  // entries of the count two cycles ago, left
-  logic          [          RxCntW-1:0] cnt1_left;
-  logic          [          RxCntW-1:0] cnt2_left;
-  logic          [          RxCntW-1:0] full_left;  // the smallest of the three
-  logic          [                 5:0] pop_bytes;
-  logic          [                16:0] have_q;  // U + E of the previous cycle, two's complement
-  logic          [                15:0] unpl_pop;  // U after this cycle's pop
-  logic          [                15:0] unpl_take;  // and after a take
-  // Staging FIFO
-  logic                                 stg_in_ready;
-  stg_t                                 stg_in;
-  logic                                 stg_out_valid;
-  logic                                 stg_pop;
-  stg_t                                 stg_out;
-  // Staging count: not needed by the logic (room comes from in_ready_o).
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ $clog2(STG_DEPTH):0] stg_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 stg_flush;
+  // Staging FIFO output
+  logic                              stg_out_valid;
+  logic                              stg_pop;
+  logic       [              DW-1:0] stg_data;
+  logic                              stg_eof;
   // Descriptor FIFO
-  desc_t                                desc_in;
-  logic                                 desc_in_ready;
-  logic                                 desc_out_valid;
-  logic                                 desc_pop;
-  desc_t                                desc_out;
+  desc_t                             desc_in;
+  logic                              desc_in_ready;
+  logic                              desc_out_valid;
+  logic                              desc_pop;
+  desc_t                             desc_out;
   // Descriptor count: not needed by the logic.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [$clog2(DESC_DEPTH):0] desc_count;
+  logic       [$clog2(DESC_DEPTH):0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // Generator G1
-  gen_state_e                           gst_q;
-  gen_state_e                           gst_d;
-  logic          [       FA_ADDR_W-1:0] g_addr_q;
-  logic          [        FA_LEN_W-1:0] g_len_q;
-  logic                                 g_irq_q;
-  lane_t                                g_a0_q;  // first lane of the burst
-  logic          [                 8:0] g_bleft_q;  // bytes left
-  logic          [        FA_LEN_W-1:0] g_beats_q;  // beats issued
-  logic                                 g_first_q;  // next beat is the burst's first
-  logic                                 g_pushed_q;  // the burst's request is in the queue
-  lcnt_t                                avail_q;  // unconsumed bytes of cur_q
-  logic                                 drained_q;  // eof entry popped by the generator
-  logic          [              DW-1:0] cur_q;  // last staging entry popped
-  logic          [              DW-1:0] prev_q;  // the one before
-  lane_t                                b_first;
-  lcnt_t                                b_n;
-  logic                                 b_pop;
-  logic                                 b_span;
-  lane_t                                b_rot;
-  logic                                 b_last;
-  logic                                 g_issue;
-  logic                                 g_credit;
-  logic                                 g_acc_q;  // the current burst's request was accepted
-  logic                                 g_hold;
-  logic                                 g_abort;
+  gen_state_e                        gst_q;
+  gen_state_e                        gst_d;
+  logic       [       FA_ADDR_W-1:0] g_addr_q;
+  logic       [        FA_LEN_W-1:0] g_len_q;
+  logic                              g_irq_q;
+  lane_t                             g_a0_q;  // first lane of the burst
+  logic       [                 8:0] g_bleft_q;  // bytes left
+  logic       [        FA_LEN_W-1:0] g_beats_q;  // beats issued
+  logic                              g_first_q;  // next beat is the burst's first
+  logic                              g_pushed_q;  // the burst's request is in the queue
+  lcnt_t                             avail_q;  // unconsumed bytes of cur_q
+  logic                              drained_q;  // eof entry popped by the generator
+  logic       [              DW-1:0] cur_q;  // last staging entry popped
+  logic       [              DW-1:0] prev_q;  // the one before
+  lane_t                             b_first;
+  lcnt_t                             b_n;
+  logic                              b_pop;
+  logic                              b_span;
+  lane_t                             b_rot;
+  logic                              b_last;
+  logic                              g_issue;
+  logic                              g_credit;
+  logic                              g_acc_q;  // the current burst's request was accepted
+  logic                              g_hold;
+  logic                              g_abort;
   // Generator G2
-  logic                                 g2_vld_q;
-  logic                                 g2_first_q;
-  logic                                 g2_last_q;
-  logic                                 g2_span_q;
-  lane_t                                g2_rot_q;
-  lane_t                                g2_lo_q;
-  lane_t                                g2_hi_q;
-  logic          [              DW-1:0] g2_data;
-  logic          [             DWB-1:0] g2_strb;
-  logic          [              DW-1:0] rot_cur;
-  logic          [              DW-1:0] rot_prev;
+  logic                              g2_vld_q;
+  logic                              g2_first_q;
+  logic                              g2_last_q;
+  logic                              g2_span_q;
+  lane_t                             g2_rot_q;
+  lane_t                             g2_lo_q;
+  lane_t                             g2_hi_q;
+  logic       [              DW-1:0] g2_data;
+  logic       [             DWB-1:0] g2_strb;
+  logic       [              DW-1:0] rot_cur;
+  logic       [              DW-1:0] rot_prev;
   // PRDBC beat
-  wq_t                                  imm_wq;
-  wd_t                                  imm_wd;
+  wq_t                               imm_wq;
+  wd_t                               imm_wd;
   // Request queue and write data FIFO
-  wq_t                                  g2_wq;
-  wq_t                                  wq_in;
-  logic                                 wq_push;
-  logic                                 wq_in_ready;
-  logic                                 wq_out_valid;
-  wq_t                                  wq_out;
-  logic          [  $clog2(WQ_DEPTH):0] wq_count;
-  logic                                 wq_pop;
-  wd_t                                  wd_in;
-  logic                                 wd_push;
-  logic                                 wd_in_ready;
-  logic                                 wd_out_valid;
-  wd_t                                  wd_out;
-  logic          [  $clog2(WD_DEPTH):0] wd_count;
-  logic                                 wd_pop;
-  logic                                 wd_fire;
-  logic                                 wd_discard;
-  logic                                 flush_q;
-  logic          [                 2:0] acc_open_q;  // accepted bursts with beats still to send
+  wq_t                               g2_wq;
+  wq_t                               wq_in;
+  logic                              wq_push;
+  logic                              wq_in_ready;
+  logic                              wq_out_valid;
+  wq_t                               wq_out;
+  logic       [  $clog2(WQ_DEPTH):0] wq_count;
+  logic                              wq_pop;
+  wd_t                               wd_in;
+  logic                              wd_push;
+  logic                              wd_in_ready;
+  logic                              wd_out_valid;
+  wd_t                               wd_out;
+  logic       [  $clog2(WD_DEPTH):0] wd_count;
+  logic                              wd_pop;
+  logic                              wd_fire;
+  logic                              wd_discard;
+  logic                              flush_q;
+  logic       [                 2:0] acc_open_q;  // accepted bursts with beats still to send
 
   // ---------------------------------------------------------------------------------------
   // Ingest: receive FIFO to staging, up to and including the eof entry
   // ---------------------------------------------------------------------------------------
-  // A payload entry never has sof; only the assertions read it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 meta_sof_unused;
-  assign meta_sof_unused = rx_meta_i.sof;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rx_ready_o = rx_open_i && !frame_end_q && stg_in_ready;
-  assign rx_pop = rx_valid_i && rx_ready_o;
-  assign frame_end_d = frame_end_q || (rx_pop && rx_meta_i.eof);
-  assign pop_bytes = rx_pop ? {1'(0), rx_meta_i.ndw, 2'b00} : '0;
-  assign stg_in = '{data: rx_data_i, eof: rx_meta_i.eof};
-  // U saturates at 16383: past the planning limit a long frame is popped to its end and
-  // only U > 0 (overflow) matters; 16383 + one entry stays clear of the sign bit.
-  assign unpl_pop = (!unpl_q[15] && (unpl_q >= 16'(UNPL_SAT))) ? unpl_q : unpl_q + 16'(pop_bytes);
-  assign unpl_take = unpl_q + 16'(pop_bytes) - 16'(desc_bytes_i);
-  // Entries still countable in the receive FIFO after this cycle's pop. rx_frame_avail_i = 1
-  // says an eof entry is among the counted entries, but it may rise up to two cycles after
-  // the eof entry is first counted (the frame token and the entry pointer cross separately,
-  // doc/fifo.rst), and a lower-bound count need not grow monotonically. While it is 0 the
-  // entries known to be full payload entries of this frame are the fewest of the counts of
-  // this cycle and of the two before (less the pops since). The chain restarts at each RX
-  // start, so the transport's pops before the operation are all counted.
-  assign rx_left = (rx_avail_i > RxCntW'(rx_pop)) ? (rx_avail_i - RxCntW'(rx_pop)) : '0;
-  assign cnt1_left = (cnt1_q > RxCntW'(rx_pop)) ? (cnt1_q - RxCntW'(rx_pop)) : '0;
-  assign cnt2_left = (cnt2_q > RxCntW'(rx_pop)) ? (cnt2_q - RxCntW'(rx_pop)) : '0;
-  always_comb begin
-    full_left = rx_left;
-    if (cnt1_left < full_left) begin
-      full_left = cnt1_left;
-    end
-    if (cnt2_left < full_left) begin
-      full_left = cnt2_left;
-    end
-  end
-  // U is signed: a burst may take bytes still in the receive FIFO (counted in E), which
-  // makes U negative until they are popped. have_q = U + E of the previous cycle: still a
-  // lower bound now, because only a take lowers it and the planner never offers in two
-  // consecutive cycles (entries popped meanwhile move from E to U).
-
-  assign desc_take_o = desc_valid_i && desc_in_ready && !flush_i && !have_q[16] &&
-      (17'(desc_bytes_i) <= have_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_end_q <= 1'b0;
-      status_q    <= '0;
-      unpl_q      <= '0;
-      ext_q       <= '0;
-      have_q      <= '0;
-      cnt1_q      <= '0;
-      cnt2_q      <= '0;
-    end else if (rx_start_i) begin
-      frame_end_q <= 1'b0;
-      status_q    <= '0;
-      unpl_q      <= '0;
-      ext_q       <= '0;
-      have_q      <= '0;
-      cnt1_q      <= rx_left;
-      cnt2_q      <= '0;
-    end else begin
-      frame_end_q <= frame_end_d;
-      cnt1_q <= rx_left;
-      cnt2_q <= cnt1_left;
-      // Both sums are formed beside the take decision, which only selects.
-      unpl_q <= desc_take_o ? unpl_take : unpl_pop;
-      have_q <= {unpl_q[15], unpl_q} + {1'b0, ext_q};
-      // With an eof entry among the counted entries (rx_frame_avail_i) or already popped,
-      // nothing in the receive FIFO is known to be a full payload entry.
-      if (rx_open_i && !frame_end_d && !rx_frame_avail_i) begin
-        ext_q <= 16'({full_left, LW'(0)});
-      end else begin
-        ext_q <= '0;
-      end
-      if (rx_pop && rx_meta_i.eof) begin
-        status_q <= rx_meta_i.status;
-      end
-    end
-  end
-
-  assign frame_end_o = frame_end_q;
-  assign unplanned_o = unpl_q;
-  assign rx_status_o = status_q;
-
-  // Staging is emptied at each RX start and, under flush, once no accepted burst needs it.
-  assign stg_flush   = rx_start_i || (flush_i && !gen_busy_acc_o);
-
-  fa_sync_fifo #(
-      .WIDTH  ($bits(stg_t)),
-      .DEPTH  (STG_DEPTH),
-      .USE_RAM(1'b0)
-  ) u_stg (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush_i    (stg_flush),
-      .in_valid_i (rx_pop),
-      .in_ready_o (stg_in_ready),
-      .in_data_i  (stg_in),
-      .out_valid_o(stg_out_valid),
-      .out_ready_i(stg_pop),
-      .out_data_o (stg_out),
-      .count_o    (stg_count)
+  fa_dma_wr_in #(
+      .CFG(CFG)
+  ) u_in (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_start_i      (rx_start_i),
+      .rx_open_i       (rx_open_i),
+      .flush_i         (flush_i),
+      .gen_busy_acc_i  (gen_busy_acc_o),
+      .rx_valid_i      (rx_valid_i),
+      .rx_ready_o      (rx_ready_o),
+      .rx_data_i       (rx_data_i),
+      .rx_meta_i       (rx_meta_i),
+      .rx_avail_i      (rx_avail_i),
+      .rx_frame_avail_i(rx_frame_avail_i),
+      .frame_end_o     (frame_end_o),
+      .unplanned_o     (unplanned_o),
+      .rx_status_o     (rx_status_o),
+      .desc_valid_i    (desc_valid_i),
+      .desc_bytes_i    (desc_bytes_i),
+      .desc_in_ready_i (desc_in_ready),
+      .desc_take_o     (desc_take_o),
+      .stg_out_valid_o (stg_out_valid),
+      .stg_pop_i       (stg_pop),
+      .stg_data_o      (stg_data),
+      .stg_eof_o       (stg_eof)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -411,7 +305,7 @@ module fa_dma_wr
       end
       G_DRAIN: begin
         stg_pop = stg_out_valid && !drained_q && !flush_i;
-        if (flush_i || drained_q || (stg_pop && stg_out.eof)) begin
+        if (flush_i || drained_q || (stg_pop && stg_eof)) begin
           gst_d = G_IDLE;
         end
       end
@@ -462,7 +356,7 @@ module fa_dma_wr
           avail_q <= avail_q + (b_pop ? lcnt_t'(DWB) : '0) - b_n;
         end
         // A flush empties the staging FIFO: nothing of the frame is left to drop.
-        if ((stg_pop && stg_out.eof) || (flush_i && !gen_busy_acc_o)) begin
+        if ((stg_pop && stg_eof) || (flush_i && !gen_busy_acc_o)) begin
           drained_q <= 1'b1;
         end
       end
@@ -479,7 +373,7 @@ module fa_dma_wr
     end
     if (stg_pop && (gst_q == G_BURST)) begin
       prev_q <= cur_q;
-      cur_q  <= stg_out.data;
+      cur_q  <= stg_data;
     end
   end
 
@@ -623,10 +517,6 @@ module fa_dma_wr
   // Assertions
   // ---------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_stg_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_pop |-> stg_in_ready);
-  a_stg_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) stg_pop |-> stg_out_valid);
   a_no_pop_after_eof :
   assert property (@(posedge clk) disable iff (!rst_n) stg_pop |-> !drained_q);
   a_desc_no_overflow :
@@ -640,17 +530,11 @@ module fa_dma_wr
   // a staging entry always finds one (U + E never counted bytes that do not exist).
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (gst_q == G_BURST) && !g_hold && !flush_i && b_pop && frame_end_q |-> stg_out_valid);
+    (gst_q == G_BURST) && !g_hold && !flush_i && b_pop && frame_end_o |-> stg_out_valid);
   // The PRDBC beat is injected only while the generator is idle.
   a_imm_gen_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     imm_take_o |-> (gst_q == G_IDLE) && !desc_out_valid && !g2_vld_q);
-  a_rx_full_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rx_pop && !rx_meta_i.eof |-> (32'(rx_meta_i.ndw) == NDW) && !rx_meta_i.sof);
-  // have_q is valid only because data takes never come in consecutive cycles.
-  a_takes_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_take_o |=> !desc_take_o);
   a_strb_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) wd_valid_o |-> (wd_strb_o != '0));
   // Once its request is accepted, a burst's beats follow without a bubble of our making.

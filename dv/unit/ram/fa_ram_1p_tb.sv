@@ -58,67 +58,56 @@ module fa_ram_1p_tb #(
       .rdata_o(rdata)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever begin
-      #5;
-      clk = ~clk;
-    end
-  end
+  logic watchdog;
 
-  longint unsigned cycle_count = 0;
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > MaxCycles) begin
-      fail("watchdog: test did not finish in time");
-    end
-  end
+  fa_ram_tb_clk #(
+      .MAX_CYCLES(MaxCycles)
+  ) u_clk (
+      .half_i   (5.0),
+      .clk_o    (clk),
+      .expired_o(watchdog)
+  );
+
+  always @(posedge watchdog) fail("watchdog: test did not finish in time");
 
   // ---------------------------------------------------------------------------------------
   // Random numbers
   // ---------------------------------------------------------------------------------------
-  bit [31:0] rng;
+  rng_c rng;
 
   function automatic int unsigned rand_below(int unsigned n);
-    rng = xs32(rng);
-    return rng % n;
+    return rng.below(n);
   endfunction
 
   function automatic word_t rand_word();
-    word_t w = '0;
-    for (int i = 0; i < int'(WIDTH); i += 32) begin
-      rng = xs32(rng);
-      w   = word_t'({w, rng});
-    end
-    return w;
+    return word_t'(rng.bits(WIDTH));
   endfunction
 
   function automatic addr_t next_addr(addr_t a);
-    return (32'(a) == DEPTH - 1) ? '0 : a + addr_t'(1);
+    return addr_t'(fa_ram_tb_pkg::next_addr(32'(a), DEPTH));
   endfunction
 
   // ---------------------------------------------------------------------------------------
   // Reference array and check state
   // ---------------------------------------------------------------------------------------
-  word_t           ref_mem                                        [DEPTH];
-  bit              ref_set                                        [DEPTH];
-  tiling_t         tiling;
+  ref_mem_c #(.WIDTH(WIDTH), .DEPTH(DEPTH)) ref_arr;
+  tiling_t                                  tiling;
 
-  bit              pend;  // a read was issued for the coming edge
-  bit              pend_set;
-  word_t           pend_data;
-  addr_t           pend_addr;
-  bit              chk_on;  // rdata_o must equal chk_data
-  word_t           chk_data;
-  addr_t           chk_addr;
-  addr_t           last_addr;
-  addr_t           last_waddr;
+  bit                                       pend;  // a read was issued for the coming edge
+  bit                                       pend_set;
+  word_t                                    pend_data;
+  addr_t                                    pend_addr;
+  bit                                       chk_on;  // rdata_o must equal chk_data
+  word_t                                    chk_data;
+  addr_t                                    chk_addr;
+  addr_t                                    last_addr;
+  addr_t                                    last_waddr;
 
-  int unsigned     en_pct;
-  int unsigned     we_pct;
-  longint unsigned reads_checked = 0;
-  longint unsigned holds_checked = 0;
-  int unsigned     bank_reads                                     [   ];
+  int unsigned                              en_pct;
+  int unsigned                              we_pct;
+  longint unsigned                          reads_checked = 0;
+  longint unsigned                          holds_checked = 0;
+  int unsigned                              bank_reads                                     [];
 
   function automatic void fail(string reason);
     $display("FAIL %s: %s", TestName, reason);
@@ -184,13 +173,12 @@ module fa_ram_1p_tb #(
       // Any access ends the hold; after a write rdata_o is undefined.
       chk_on    = 1'b0;
       if (do_we) begin
-        ref_mem[a] = wdata;
-        ref_set[a] = 1'b1;
+        ref_arr.write(32'(a), wdata, $realtime);
         last_waddr = a;
       end else begin
         pend      = 1'b1;
-        pend_set  = ref_set[a];
-        pend_data = ref_mem[a];
+        pend_set  = ref_arr.set[a];
+        pend_data = ref_arr.mem[a];
         pend_addr = a;
       end
     end
@@ -206,25 +194,22 @@ module fa_ram_1p_tb #(
     end
     if ($value$plusargs("cycles=%d", Cycles)) begin
     end
-    rng = 32'h2545_F491 ^ (Seed * 32'h9E37_79B9);
-    if (rng == 0) rng = 1;
+    rng     = new(Seed, 32'h2545_F491, 32'h9E37_79B9);
+    ref_arr = new();
 
-    tiling = expect_tiling(1'b1, int'(DEPTH), int'(WIDTH));
+    tiling  = expect_tiling(1'b1, int'(DEPTH), int'(WIDTH));
 `ifdef FA_RAM_MACROS
-    if (tiling.banks == 0) fail("no macro tiling expected for this shape");
-    if (u_dut.g_macros.MacroDepth != tiling.depth || u_dut.g_macros.MacroWidth != tiling.width ||
-        u_dut.g_macros.Cols != tiling.cols || u_dut.g_macros.Banks != tiling.banks)
-      fail($sformatf(
-           "tiling %0d x (%0dx%0d) x %0d banks, expected %0d x (%0dx%0d) x %0d banks",
-           u_dut.g_macros.Cols,
-           u_dut.g_macros.MacroDepth,
-           u_dut.g_macros.MacroWidth,
-           u_dut.g_macros.Banks,
-           tiling.cols,
-           tiling.depth,
-           tiling.width,
-           tiling.banks
-           ));
+    begin
+      string why;
+      why = tiling_mismatch(
+          tiling,
+          u_dut.g_macros.MacroDepth,
+          u_dut.g_macros.MacroWidth,
+          u_dut.g_macros.Cols,
+          u_dut.g_macros.Banks
+      );
+      if (why != "") fail(why);
+    end
 `else
     fail("built without FA_RAM_MACROS");
 `endif
@@ -232,7 +217,6 @@ module fa_ram_1p_tb #(
              tiling.cols, tiling.banks, tiling.depth, tiling.width);
     bank_reads = new[tiling.banks];
 
-    for (int i = 0; i < int'(DEPTH); i++) ref_set[i] = 1'b0;
     pend       = 1'b0;
     chk_on     = 1'b0;
     last_addr  = '0;
@@ -252,9 +236,10 @@ module fa_ram_1p_tb #(
 
     if (reads_checked < Cycles / 20) fail($sformatf("only %0d reads checked", reads_checked));
     if (holds_checked < MinHolds) fail($sformatf("only %0d held words checked", holds_checked));
-    foreach (bank_reads[b]) begin
-      if (bank_reads[b] < MinBankReads)
-        fail($sformatf("only %0d reads checked in bank %0d", bank_reads[b], b));
+    begin
+      string why;
+      why = bank_reads_short(bank_reads, MinBankReads);
+      if (why != "") fail(why);
     end
     $display("%s: %0d reads, %0d held-word cycles checked", TestName, reads_checked, holds_checked);
     $display("PASS %s", TestName);

@@ -68,69 +68,57 @@ module fa_ram_1r1w_2clk_tb #(
   realtime wr_half = 5.0;
   realtime rd_half = 3.7;
 
-  // The half periods are variables, so Verilator cannot prove them nonzero; they never are.
-  /* verilator lint_off ZERODLY */
-  initial begin
-    wclk = 1'b0;
-    forever begin
-      #(wr_half);
-      wclk = ~wclk;
-    end
-  end
+  logic    watchdog;
+  logic    wclk_watchdog;  // not used: the read clock's watchdog ends the test
 
-  initial begin
-    rclk = 1'b0;
-    #(1.234);
-    forever begin
-      #(rd_half);
-      rclk = ~rclk;
-    end
-  end
-  /* verilator lint_on ZERODLY */
+  fa_ram_tb_clk #(
+      .MAX_CYCLES(MaxCycles)
+  ) u_wclk (
+      .half_i   (wr_half),
+      .clk_o    (wclk),
+      .expired_o(wclk_watchdog)
+  );
 
-  longint unsigned cycle_count = 0;
-  always @(posedge rclk) begin
-    cycle_count <= cycle_count + 1;
-    if (cycle_count > MaxCycles) begin
-      fail("watchdog: test did not finish in time");
-    end
-  end
+  fa_ram_tb_clk #(
+      .START     (1.234),
+      .MAX_CYCLES(MaxCycles)
+  ) u_rclk (
+      .half_i   (rd_half),
+      .clk_o    (rclk),
+      .expired_o(watchdog)
+  );
+
+  always @(posedge watchdog) fail("watchdog: test did not finish in time");
 
   // ---------------------------------------------------------------------------------------
   // Random numbers: one stream per side
   // ---------------------------------------------------------------------------------------
-  bit [31:0] rng_wr;
-  bit [31:0] rng_rd;
+  rng_c rng_wr;
+  rng_c rng_rd;
 
   function automatic int unsigned rand_wr(int unsigned n);
-    rng_wr = xs32(rng_wr);
-    return rng_wr % n;
+    return rng_wr.below(n);
   endfunction
 
   function automatic int unsigned rand_rd(int unsigned n);
-    rng_rd = xs32(rng_rd);
-    return rng_rd % n;
+    return rng_rd.below(n);
   endfunction
 
   function automatic word_t rand_word();
-    word_t w = '0;
-    for (int i = 0; i < int'(WIDTH); i += 32) begin
-      rng_wr = xs32(rng_wr);
-      w      = word_t'({w, rng_wr});
-    end
-    return w;
+    return word_t'(rng_wr.bits(WIDTH));
   endfunction
 
   function automatic addr_t next_addr(addr_t a);
-    return (32'(a) == DEPTH - 1) ? '0 : a + addr_t'(1);
+    return addr_t'(fa_ram_tb_pkg::next_addr(32'(a), DEPTH));
   endfunction
 
   // ---------------------------------------------------------------------------------------
   // Reference array and check state
   // ---------------------------------------------------------------------------------------
-  word_t ref_mem[DEPTH];
-  bit ref_set[DEPTH];
-  realtime ref_time[DEPTH];  // time of the last write edge to the word
+  ref_mem_c #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) ref_arr;  // with the time of the last write edge to each word
   tiling_t tiling;
 
   bit rd_issued;  // a read was sampled at the last rclk edge
@@ -158,9 +146,7 @@ module fa_ram_1r1w_2clk_tb #(
   // Write side: the reference takes each write at its edge, with the edge time.
   always @(posedge wclk) begin
     if (we) begin
-      ref_mem[waddr]  = wdata;
-      ref_set[waddr]  = 1'b1;
-      ref_time[waddr] = $realtime;
+      ref_arr.write(32'(waddr), wdata, $realtime);
       if (chk_on && waddr == chk_addr) chk_overwritten = 1'b1;
     end
   end
@@ -202,14 +188,14 @@ module fa_ram_1r1w_2clk_tb #(
     if (rd_issued) begin
       rd_issued = 1'b0;
       // Undefined when the word was written within Margin of the read edge or after it.
-      if (!ref_set[rd_addr]) begin
+      if (!ref_arr.set[rd_addr]) begin
         chk_on = 1'b0;
-      end else if (ref_time[rd_addr] > rd_time - Margin) begin
+      end else if (ref_arr.wtime[rd_addr] > rd_time - Margin) begin
         chk_on = 1'b0;
         reads_raced++;
       end else begin
         chk_on          = 1'b1;
-        chk_data        = ref_mem[rd_addr];
+        chk_data        = ref_arr.mem[rd_addr];
         chk_addr        = rd_addr;
         chk_overwritten = 1'b0;
       end
@@ -262,27 +248,23 @@ module fa_ram_1r1w_2clk_tb #(
     end
     if ($value$plusargs("cycles=%d", Cycles)) begin
     end
-    rng_rd = 32'h2545_F491 ^ (Seed * 32'h9E37_79B9);
-    rng_wr = 32'h6A09_E667 ^ (Seed * 32'h85EB_CA6B);
-    if (rng_rd == 0) rng_rd = 1;
-    if (rng_wr == 0) rng_wr = 1;
+    rng_rd  = new(Seed, 32'h2545_F491, 32'h9E37_79B9);
+    rng_wr  = new(Seed, 32'h6A09_E667, 32'h85EB_CA6B);
+    ref_arr = new();
 
-    tiling = expect_tiling(1'b0, int'(DEPTH), int'(WIDTH));
+    tiling  = expect_tiling(1'b0, int'(DEPTH), int'(WIDTH));
 `ifdef FA_RAM_MACROS
-    if (tiling.banks == 0) fail("no macro tiling expected for this shape");
-    if (u_dut.g_macros.MacroDepth != tiling.depth || u_dut.g_macros.MacroWidth != tiling.width ||
-        u_dut.g_macros.Cols != tiling.cols || u_dut.g_macros.Banks != tiling.banks)
-      fail($sformatf(
-           "tiling %0d x (%0dx%0d) x %0d banks, expected %0d x (%0dx%0d) x %0d banks",
-           u_dut.g_macros.Cols,
-           u_dut.g_macros.MacroDepth,
-           u_dut.g_macros.MacroWidth,
-           u_dut.g_macros.Banks,
-           tiling.cols,
-           tiling.depth,
-           tiling.width,
-           tiling.banks
-           ));
+    begin
+      string why;
+      why = tiling_mismatch(
+          tiling,
+          u_dut.g_macros.MacroDepth,
+          u_dut.g_macros.MacroWidth,
+          u_dut.g_macros.Cols,
+          u_dut.g_macros.Banks
+      );
+      if (why != "") fail(why);
+    end
 `else
     fail("built without FA_RAM_MACROS");
 `endif
@@ -290,13 +272,12 @@ module fa_ram_1r1w_2clk_tb #(
              tiling.cols, tiling.banks, tiling.depth, tiling.width);
     bank_reads = new[tiling.banks];
 
-    for (int i = 0; i < int'(DEPTH); i++) ref_set[i] = 1'b0;
-    rd_issued = 1'b0;
-    chk_on    = 1'b0;
-    re        = 1'b0;
-    raddr     = '0;
-    we_pct    = 50;
-    re_pct    = 50;
+    rd_issued  = 1'b0;
+    chk_on     = 1'b0;
+    re         = 1'b0;
+    raddr      = '0;
+    we_pct     = 50;
+    re_pct     = 50;
 
     @(negedge rclk);
     for (int unsigned cyc = 0; cyc < Cycles; cyc++) begin
@@ -311,9 +292,10 @@ module fa_ram_1r1w_2clk_tb #(
       fail($sformatf("%0d of %0d reads raced a write", reads_raced, reads_checked));
     if (holds_overwritten < MinOverwrittenHolds)
       fail($sformatf("only %0d held words checked after a write to them", holds_overwritten));
-    foreach (bank_reads[b]) begin
-      if (bank_reads[b] < MinBankReads)
-        fail($sformatf("only %0d reads checked in bank %0d", bank_reads[b], b));
+    begin
+      string why;
+      why = bank_reads_short(bank_reads, MinBankReads);
+      if (why != "") fail(why);
     end
     $display("%s: %0d reads (%0d raced), %0d held-word cycles (%0d overwritten) checked", TestName,
              reads_checked, reads_raced, holds_checked, holds_overwritten);

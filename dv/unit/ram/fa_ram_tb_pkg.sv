@@ -1,4 +1,5 @@
-// Shared helpers of the RAM wrapper unit tests: random numbers and the expected macro tiling.
+// Shared helpers of the RAM wrapper unit tests: random numbers, the reference array, the
+// expected macro tiling and its check, and the coverage check of reads per depth bank.
 //
 // The expected tiling is computed here on its own from the rule of the common-cells
 // specification (RAM wrappers): among the platform macros of the wrapper's kind, the one whose
@@ -88,5 +89,89 @@ package fa_ram_tb_pkg;
     s ^= s << 5;
     return s;
   endfunction
+
+  // Widest word the random stream fills.
+  localparam int MaxWidth = 1024;
+
+  // Next address of a DEPTH-word array, wrapping at its end.
+  function automatic int unsigned next_addr(int unsigned a, int unsigned depth);
+    return (a == depth - 1) ? 0 : a + 1;
+  endfunction
+
+  // Tiling of the wrapper under test against the expected one: "" when they agree, else the
+  // failure text.
+  function automatic string tiling_mismatch(tiling_t exp, int macro_depth, int macro_width,
+                                            int cols, int banks);
+    if (exp.banks == 0) return "no macro tiling expected for this shape";
+    if (macro_depth == exp.depth && macro_width == exp.width && cols == exp.cols &&
+        banks == exp.banks)
+      return "";
+    return $sformatf(
+        "tiling %0d x (%0dx%0d) x %0d banks, expected %0d x (%0dx%0d) x %0d banks",
+        cols,
+        macro_depth,
+        macro_width,
+        banks,
+        exp.cols,
+        exp.depth,
+        exp.width,
+        exp.banks
+    );
+  endfunction
+
+  // Coverage of the reads: "" when every bank had at least min_reads, else the failure text.
+  function automatic string bank_reads_short(int unsigned bank_reads[], int unsigned min_reads);
+    foreach (bank_reads[b]) begin
+      if (bank_reads[b] < min_reads)
+        return $sformatf("only %0d reads checked in bank %0d", bank_reads[b], b);
+    end
+    return "";
+  endfunction
+
+  // One xorshift32 random stream, seeded from the test seed and a per-stream salt.
+  class rng_c;
+    bit [31:0] state;
+
+    function new(int unsigned seed, bit [31:0] salt, bit [31:0] mult);
+      state = salt ^ (seed * mult);
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      state = xs32(state);
+      return state % n;
+    endfunction
+
+    // A word of random bits: one draw per 32 bits, the first draw in the highest bits; the
+    // caller keeps the low bits of its width.
+    function bit [MaxWidth-1:0] bits(int unsigned width);
+      bit [MaxWidth-1:0] w = '0;
+      for (int unsigned i = 0; i < width; i += 32) begin
+        state = xs32(state);
+        w     = {w[MaxWidth-33:0], state};
+      end
+      return w;
+    endfunction
+  endclass
+
+  // Reference array: the word, whether it was ever written, and the time of its last write.
+  class ref_mem_c #(
+      int unsigned WIDTH = 8,
+      int unsigned DEPTH = 2
+  );
+    logic    [WIDTH-1:0] mem  [DEPTH];
+    bit                  set  [DEPTH];
+    realtime             wtime[DEPTH];
+
+    function new();
+      foreach (set[i]) set[i] = 1'b0;
+    endfunction
+
+    function void write(int unsigned a, logic [WIDTH-1:0] w, realtime t);
+      mem[a]   = w;
+      set[a]   = 1'b1;
+      wtime[a] = t;
+    endfunction
+  endclass
 
 endpackage

@@ -118,8 +118,6 @@ Design limits and open measurements:
   1.2 million cells at storage-server) has not been synthesized, so paths that chain through
   several units (port unit, memory mux, arbiter) are not timed. `make pnr` has routed
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
-- `fa_port` has about 630 lines, most of them instance connections, above the 600-line
-  guideline.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU), above the ten-minute aim; most of it is the C++ compile of the eight-port builds.
   The eight-port storage-server bench runs at about 4,000 core cycles per second, so the
