@@ -125,8 +125,6 @@ Design limits and open measurements:
   1.2 million cells at storage-server) has not been synthesized, so paths that chain through
   several units (port unit, memory mux, arbiter) are not timed. `make pnr` has routed
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
-- `fa_port` has about 630 lines, most of them instance connections, above the 600-line
-  guideline.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
   not been measured again since, on two CPUs or otherwise (the host was loaded about five
