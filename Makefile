@@ -5,11 +5,11 @@ RTL_F  := rtl/fa_rtl.f
 SV_SRC  = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 ELAB    = build/elab
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab formal clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
 # Verilator -Wall on each shipped configuration, with assertions (lint/verilator.vlt waives
 # only the reset-sampling rule that SVA trips) and without them (no waiver at all).
@@ -33,6 +33,20 @@ lint-format:
 	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f \
 	    >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
+
+# C driver (with the register header it includes) and its DPI-C glue: C99 as shipped, and
+# C++ as the testbench compiles them (Verilator builds .c files with its C++ compiler);
+# any warning fails.
+SW_C     := sw/fa_ahci_drv.c dv/tests/sw_drv/fa_sw_drv_dpi.c
+SW_FLAGS := -O2 -Wall -Wextra -Werror
+lint-sw:
+	@mkdir -p build/lint-sw
+	@echo "gcc -std=c99 and g++ -std=c++17: sw/ and the DPI-C glue"
+	@set -e; for f in $(SW_C); do \
+	  o=build/lint-sw/$$(basename $$f .c); \
+	  gcc -std=c99 -pedantic $(SW_FLAGS) -c $$f -o $$o.o; \
+	  g++ -std=c++17 -x c++ $(SW_FLAGS) -c $$f -o $$o.cxx.o; \
+	done
 
 test:
 	python3 dv/run_tests.py

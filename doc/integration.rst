@@ -75,3 +75,12 @@ Memory system requirements
 * Software places command lists (1 KB aligned), received-FIS regions (256 B aligned, 4 KB with
   FBS), command tables (128 B aligned) and data buffers (2-byte aligned) anywhere in the
   64-bit address space; the top truncates addresses to ``CFG.axi_addr_w``.
+
+Software
+--------
+
+``sw/fa_ahci_regs.h`` is the register header and ``sw/fa_ahci_drv.c`` a small polled driver
+(HBA reset, port start and stop, command building, DMA and NCQ issue and completion, error
+recovery) in portable C99 that reaches the block only through a host-interface struct of
+function pointers (register access, memory access, DMA allocation, delay). doc/sw.rst
+describes both, the sequences the driver follows, and what of it the testbench runs.

@@ -152,6 +152,7 @@ module fa_tb_tests
   `include "fa_test_errinj_all.svh"
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
+  `include "fa_test_sw_drv.svh"
 `ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
 `endif

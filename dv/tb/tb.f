@@ -10,3 +10,5 @@ dv/model/fa_tb_model_pkg.sv
 dv/tb/fa_tb_order_chk.sv
 dv/tb/fa_tb_tests.sv
 dv/tb/fa_tb_top.sv
+dv/tests/sw_drv/fa_sw_drv_dpi.c
+sw/fa_ahci_drv.c

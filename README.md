@@ -39,14 +39,16 @@ rtl/ (one folder per unit, `rtl/pkg` shared package, `rtl/common` common cells a
 wrappers, `rtl/common/asap7` simulation models of the ASAP7 macros), dv/ (agents, reference
 model, top-level bench and tests, unit benches, formal), doc/ (reStructuredText
 specification, one chapter per unit, registers, integration, test plan, synthesis), syn/
-(SDC and OpenROAD flow settings), lint/, sw/ (C register header), Makefile.
+(SDC and OpenROAD flow settings), lint/, sw/ (C register header and polled driver,
+doc/sw.rst), Makefile.
 
 ## Build and test
 
     TEST COMMAND: make lint && make test && make elab && make formal
 
 - `make lint`: Verilator `-Wall` (with and without assertions) and slang on both
-  configurations, Verible's format check on every SystemVerilog file.
+  configurations, Verible's format check on every SystemVerilog file, and the C driver
+  compiled as C99 and C++ with warnings as errors (`make lint-sw`).
 - `make test`: builds and runs every row of `dv/tests/tests.list` with `dv/run_tests.py`;
   a row passes on exit 0 with its `PASS <row>` line and no FAIL, `%Error` or assertion
   failure. Rows in `dv/tests/known_issues.list` run and are reported, but do not fail the run.
@@ -72,6 +74,12 @@ What works is listed only where a row of `make test` (or the named target) shows
 - Registers at the top level (`reg_reset`, `reg_access`, `reg_hr`, `reg_irq`, both
   configurations) and in the register unit bench (`reg_unit_*`, including coalescing count
   and timer); C header against the package (`sw_header`).
+- C driver `sw/fa_ahci_drv.c` (portable C99, host-interface struct of function pointers),
+  run through DPI-C against the AXI4-Lite register path and the memory model: HBA reset and
+  capabilities, port start, WRITE/READ DMA EXT with several PRDs checked against the
+  reference model and the drive's media, device errors and the recovery sequence with and
+  without PxCMD.CLO, port stop (rows `sw_drv`, `sw_drv.bd.xr9`); `make lint-sw` compiles it
+  as C99 and C++ with warnings as errors. Its NCQ path is compiled but not tested.
 - Unit benches: link layer against the drive model's link layer (`link_*`), DMA engine
   against an independent model (`dma_*`), AXI arbiter (`axi_arb_*`, including deadlock with
   a stalled port and a subordinate that waits for WVALID before AWREADY), asynchronous FIFO,
