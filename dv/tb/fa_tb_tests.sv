@@ -152,6 +152,12 @@ module fa_tb_tests
   `include "fa_test_errinj_all.svh"
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
+  // QoS at the eight-port top
+  `include "fa_test_qos_lib.svh"
+  `include "fa_test_qos_share.svh"
+  `include "fa_test_qos_urgent.svh"
+  `include "fa_test_qos_bucket.svh"
+  `include "fa_test_qos_deadlock.svh"
 `ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
 `endif

@@ -732,6 +732,92 @@ module fa_tb_top;
   );
 
   // ---------------------------------------------------------------------------------------
+  // QoS probes at the AXI arbiter's port inputs (checking and measuring only).
+  // Grant bound: a request that is eligible (valid, and the arbiter's block, cap, ID and token
+  // terms allow it) must be granted within grant_bound eligible cycles; cycles in which it is
+  // not allowed do not count, a grant or a withdrawn request restarts the count. A violation
+  // fails the test. grant_wait_max[p][d] keeps the longest count (d: 0 read, 1 write).
+  // Request-to-AxVALID: each new request (valid after an idle or granted cycle) is queued with
+  // its cycle; the first cycle an AR or AW with its address is offered closes it, and the
+  // wait goes to axv_wait_q[p][d] while axv_log_en is set. axv_full_q[p][d] records, per
+  // sample, whether the other ports then held every ID they may take (the free IDs of the
+  // pool at or below URG_IDS).
+  // ---------------------------------------------------------------------------------------
+  longint unsigned grant_bound = 4096;
+  longint unsigned grant_wait_max[NP][2];
+  bit              axv_log_en = 1'b0;
+  int unsigned     axv_wait_q[NP][2][$];
+  bit              axv_full_q[NP][2][$];
+
+  typedef struct {
+    bit [AW-1:0]     addr;
+    longint unsigned cyc;
+    bit              full;
+  } tb_axv_req_t;
+
+  logic ar_offer_q = 1'b0;
+  logic aw_offer_q = 1'b0;
+  wire  ar_new = axi_arvalid && !ar_offer_q;
+  wire  aw_new = axi_awvalid && !aw_offer_q;
+  always @(posedge clk) begin
+    ar_offer_q <= axi_arvalid && !axi_arready;
+    aw_offer_q <= axi_awvalid && !axi_awready;
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_qos_prb
+    for (genvar d = 0; d < 2; d++) begin : g_dir
+      wire req_v = (d == 0) ? u_dut.u_top.u_arb.port_rd_req_valid_i[p] :
+          u_dut.u_top.u_arb.port_wr_req_valid_i[p];
+      wire gnt = (d == 0) ? u_dut.u_top.u_arb.rd_gnt[p] : u_dut.u_top.u_arb.wr_gnt[p];
+      wire allow = (d == 0) ? u_dut.u_top.u_arb.rd_allow[p] : u_dut.u_top.u_arb.wr_allow[p];
+      wire [AW-1:0] req_addr = AW'((d == 0) ? u_dut.u_top.u_arb.port_rd_req_i[p].addr :
+          u_dut.u_top.u_arb.port_wr_req_i[p].addr);
+      wire [5:0] free_ids = 6'((d == 0) ? u_dut.u_top.u_arb.u_rd.u_outst.free_cnt_i :
+          u_dut.u_top.u_arb.u_wr.u_outst.free_cnt_i);
+      wire [4:0] urg_ids = (d == 0) ? u_dut.u_top.u_arb.glb_i.urg_rd_ids :
+          u_dut.u_top.u_arb.glb_i.urg_wr_ids;
+      longint unsigned elig_cnt = 0;
+      bit              wait_q = 1'b0;
+      tb_axv_req_t     pend_q [$];
+
+      initial grant_wait_max[p][d] = 0;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          elig_cnt = 0;
+          wait_q   = 1'b0;
+          pend_q.delete();
+        end else begin
+          // A request withdrawn before its grant (port stop) is dropped.
+          if (wait_q && !req_v && pend_q.size() != 0) void'(pend_q.pop_back());
+          if (req_v && !wait_q) begin
+            pend_q.push_back('{addr: req_addr, cyc: now_cyc(), full: (free_ids <= 6'(urg_ids))});
+          end
+          wait_q = req_v && !gnt;
+          if (!req_v || gnt) begin
+            elig_cnt = 0;
+          end else if (allow) begin
+            elig_cnt++;
+            if (elig_cnt > grant_wait_max[p][d]) grant_wait_max[p][d] = elig_cnt;
+            if (elig_cnt > grant_bound) begin
+              tb_fail($sformatf("port %0d %s request eligible for %0d cycles without a grant", p,
+                                (d == 0) ? "read" : "write", elig_cnt));
+            end
+          end
+          if (pend_q.size() != 0 && ((d == 0) ? (ar_new && axi_araddr == pend_q[0].addr) :
+                                     (aw_new && axi_awaddr == pend_q[0].addr))) begin
+            if (axv_log_en) begin
+              axv_wait_q[p][d].push_back(int'(now_cyc() - pend_q[0].cyc));
+              axv_full_q[p][d].push_back(pend_q[0].full);
+            end
+            void'(pend_q.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------------------
   fa_tb_tests #(

@@ -7,8 +7,12 @@
 //   - then non-urgent ports with a positive byte deficit, round-robin (deficit-weighted
 //     round-robin: a grant costs the burst's bytes, so a port may overdraw by one burst);
 //   - when no urgent or positive port is eligible but some weighted one is, this cycle
-//     replenishes instead of granting: every requesting weighted port with a deficit at or
-//     below zero earns weight x 256 bytes. Each replenish is one round of the DWRR;
+//     replenishes instead of granting: every weighted non-urgent port with a deficit at or
+//     below zero earns weight x 256 bytes, whether it requests in this cycle or not. Each
+//     replenish is one round of the DWRR. A port's next request shows only a cycle or two
+//     after its grant, and the replenish often falls in that gap (it follows the grant that
+//     used up the last positive deficit); a port is never positive and replenished, so one
+//     that stopped requesting banks at most one quantum;
 //   - ports of weight 0 are served, round-robin, only when no weighted port is eligible.
 // The grant is qualified by the port's current request, so a request withdrawn under flush
 // is never granted.
@@ -126,7 +130,7 @@ module fa_axi_pick #(
         deficit_q[p] <= '0;
       end else if (gnt[p] && !urgent_i[p] && weighted[p]) begin
         deficit_q[p] <= deficit_q[p] - cost;
-      end else if (replenish && req_i[p] && weighted[p] && !urgent_i[p] && !positive[p]) begin
+      end else if (replenish && weighted[p] && !urgent_i[p] && !positive[p]) begin
         deficit_q[p] <= deficit_q[p] + quantum;
       end
     end

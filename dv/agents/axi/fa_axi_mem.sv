@@ -14,6 +14,9 @@
 // do under the AXI4 write dependency rules. Read data is taken from memory when the beat is
 // presented. Protocol checks live in the embedded monitor u_mon (see fa_axi_mon).
 // Statistics count bytes per ID, per AxQOS and per statistics window, and beats per cycle.
+// B hold windows (add_b_hold_window): the B of a write to such a window is not sent until the
+// window is released; the B responses of other writes pass it (a stalled target for one port).
+// R hold windows (add_r_hold_window) do the same for the R beats of reads from a window.
 // Reset drops every open transaction and keeps memory contents, knobs and statistics.
 // Cycle numbers count rising edges of clk from time 0, as in fa_axi_mon.
 module fa_axi_mem #(
@@ -114,6 +117,7 @@ module fa_axi_mem #(
     bit [ID_W-1:0]   id;
     bit [1:0]        resp;
     longint unsigned ready_cyc;
+    addr_t           addr;
   } bresp_t;
 
   typedef struct {
@@ -144,6 +148,8 @@ module fa_axi_mem #(
   bit aw_after_w = 1'b0;  // AWREADY only after the first W beat of that write was accepted
   err_win_t err_wins[$];
   stat_win_t stat_wins[$];
+  stat_win_t b_hold_wins[$];
+  stat_win_t r_hold_wins[$];
 
   // ---------------------------------------------------------------------------------------
   // State.
@@ -242,6 +248,39 @@ module fa_axi_mem #(
 
   function automatic void clear_err_windows();
     err_wins.delete();
+  endfunction
+
+  // B responses of writes to [base, base + size) wait until clear_b_hold_windows().
+  function automatic void add_b_hold_window(addr_t base, addr_t size);
+    b_hold_wins.push_back('{base: base, size: size});
+  endfunction
+
+  function automatic void clear_b_hold_windows();
+    b_hold_wins.delete();
+  endfunction
+
+  function automatic bit b_held(addr_t a);
+    foreach (b_hold_wins[w]) begin
+      if (a >= b_hold_wins[w].base && a - b_hold_wins[w].base < b_hold_wins[w].size) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // R beats of reads from [base, base + size) wait until clear_r_hold_windows(); a burst
+  // already on R finishes first.
+  function automatic void add_r_hold_window(addr_t base, addr_t size);
+    r_hold_wins.push_back('{base: base, size: size});
+  endfunction
+
+  function automatic void clear_r_hold_windows();
+    r_hold_wins.delete();
+  endfunction
+
+  function automatic bit r_held(addr_t a);
+    foreach (r_hold_wins[w]) begin
+      if (a >= r_hold_wins[w].base && a - r_hold_wins[w].base < r_hold_wins[w].size) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Returns the index of the new window for stats_win_bytes().
@@ -471,7 +510,8 @@ module fa_axi_mem #(
       aw_q[0].beat++;
       if (aw_q[0].beat == aw_q[0].len + 1) begin
         b_q.push_back('{id: aw_q[0].id, resp: aw_q[0].resp,
-                      ready_cyc: (aw_q[0].ready_cyc > cyc) ? aw_q[0].ready_cyc : cyc + 1});
+                      ready_cyc: (aw_q[0].ready_cyc > cyc) ? aw_q[0].ready_cyc : cyc + 1,
+                      addr: aw_q[0].addr});
         void'(aw_q.pop_front());
       end
     end
@@ -483,6 +523,11 @@ module fa_axi_mem #(
     int cand[$];
     bit [NID-1:0] seen = '0;
     foreach (rd_q[i]) begin
+      // A held read is skipped; with holds the oldest ready read of another ID goes.
+      if (r_hold_wins.size() != 0 && r_held(rd_q[i].addr)) begin
+        seen[rd_q[i].id] = 1'b1;
+        continue;
+      end
       if (!seen[rd_q[i].id] && rd_q[i].ready_cyc <= cyc + 1) cand.push_back(i);
       seen[rd_q[i].id] = 1'b1;
       if (!rd_reorder) break;
@@ -495,6 +540,11 @@ module fa_axi_mem #(
     int cand[$];
     bit [NID-1:0] seen = '0;
     foreach (b_q[i]) begin
+      // A held response is skipped; with holds the oldest ready response of another ID goes.
+      if (b_hold_wins.size() != 0 && b_held(b_q[i].addr)) begin
+        seen[b_q[i].id] = 1'b1;
+        continue;
+      end
       if (!seen[b_q[i].id] && b_q[i].ready_cyc <= cyc + 1) cand.push_back(i);
       seen[b_q[i].id] = 1'b1;
       if (!wr_reorder) break;

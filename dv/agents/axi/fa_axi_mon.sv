@@ -15,6 +15,11 @@
 // its number. Reset (rst_n low) forgets every open transaction; counters and log are kept.
 // A violation calls protocol_error(): $error when stop_on_error is set, else a message and
 // err_count only. check_idle() tells tests whether any transaction is still open.
+// AxQOS windows (add_qos_window): every AR or AW whose address lies in a window must carry
+// that window's AxQOS; a mismatch is a protocol error, and qos_checked counts the bursts
+// compared. open_in_range() counts the open transactions of one address range. Byte windows
+// (add_byte_window) count, at each AR and AW handshake whose address lies in the window, the
+// burst's bytes as (AxLEN + 1) x bus bytes: what the manager was granted, per direction.
 module fa_axi_mon #(
     parameter int ADDR_W = 64,
     parameter int DATA_W = 128,
@@ -138,6 +143,62 @@ module fa_axi_mon #(
   // Completed transactions, oldest first.
   txn_t            log_q                 [  $];
 
+  // AxQOS windows: bursts starting in [base, base + size) must carry qos.
+  typedef struct {
+    bit [ADDR_W-1:0] base;
+    bit [ADDR_W-1:0] size;
+    bit [3:0]        qos;
+  } qos_win_t;
+  qos_win_t        qos_wins              [  $];
+  longint unsigned qos_checked = 0;
+
+  // Byte windows: burst bytes per window at the address handshakes.
+  typedef struct {
+    bit [ADDR_W-1:0] base;
+    bit [ADDR_W-1:0] size;
+  } byte_win_t;
+  byte_win_t       byte_wins             [  $];
+  longint unsigned byte_win_rd           [  $];
+  longint unsigned byte_win_wr           [  $];
+
+  // Returns the index of the new window.
+  function automatic int add_byte_window(bit [ADDR_W-1:0] base, bit [ADDR_W-1:0] size);
+    byte_wins.push_back('{base: base, size: size});
+    byte_win_rd.push_back(0);
+    byte_win_wr.push_back(0);
+    return byte_wins.size() - 1;
+  endfunction
+
+  function automatic void count_bytes(bit is_write, bit [ADDR_W-1:0] addr, bit [7:0] len);
+    foreach (byte_wins[w]) begin
+      if (addr - byte_wins[w].base < byte_wins[w].size) begin
+        if (is_write) byte_win_wr[w] += (longint'(len) + 1) * NB_L;
+        else byte_win_rd[w] += (longint'(len) + 1) * NB_L;
+      end
+    end
+  endfunction
+
+  function automatic void add_qos_window(bit [ADDR_W-1:0] base, bit [ADDR_W-1:0] size,
+                                         bit [3:0] qos);
+    qos_wins.push_back('{base: base, size: size, qos: qos});
+  endfunction
+
+  function automatic void clear_qos_windows();
+    qos_wins.delete();
+  endfunction
+
+  function automatic void check_qos(string ch, bit [ADDR_W-1:0] addr, bit [3:0] qos);
+    foreach (qos_wins[w]) begin
+      if (addr >= qos_wins[w].base && addr - qos_wins[w].base < qos_wins[w].size) begin
+        qos_checked++;
+        if (qos != qos_wins[w].qos) begin
+          protocol_error($sformatf("%s at 0x%0h with AxQOS %0d, the window expects %0d", ch, addr,
+                                   qos, qos_wins[w].qos));
+        end
+      end
+    end
+  endfunction
+
   function automatic void protocol_error(string msg);
     err_count++;
     if (stop_on_error) begin
@@ -207,6 +268,8 @@ module fa_axi_mon #(
     txn_t t;
     n_aw++;
     check_addr("AW", awaddr, awlen, awsize, awburst);
+    check_qos("AW", awaddr, awqos);
+    count_bytes(1'b1, awaddr, awlen);
     if (chk_unique_id && wr_open_cnt[awid] != 0) begin
       protocol_error($sformatf("AWID %0d reused while a write with that ID is open", awid));
     end
@@ -256,6 +319,8 @@ module fa_axi_mon #(
     txn_t t;
     n_ar++;
     check_addr("AR", araddr, arlen, arsize, arburst);
+    check_qos("AR", araddr, arqos);
+    count_bytes(1'b0, araddr, arlen);
     if (chk_unique_id && rd_open[arid].size() != 0) begin
       protocol_error($sformatf("ARID %0d reused while a read with that ID is open", arid));
     end
@@ -325,6 +390,18 @@ module fa_axi_mon #(
     int unsigned n = 0;
     for (int i = 0; i < NID; i++) n += wr_open_cnt[i];
     return n + w_early.size();
+  endfunction
+
+  // Open reads and writes (address accepted, last R beat or B not yet seen) whose address lies
+  // in [base, base + size).
+  function automatic int unsigned open_in_range(bit [ADDR_W-1:0] base, bit [ADDR_W-1:0] size);
+    int unsigned n = 0;
+    for (int i = 0; i < NID; i++) begin
+      foreach (rd_open[i][k]) if (rd_open[i][k].addr - base < size) n++;
+      foreach (wr_wait_b[i][k]) if (wr_wait_b[i][k].addr - base < size) n++;
+    end
+    foreach (aw_wait_w[k]) if (aw_wait_w[k].addr - base < size) n++;
+    return n;
   endfunction
 
   // Returns 1 when no transaction is open; otherwise lists the open ones and returns 0.
