@@ -62,13 +62,20 @@ free; the W-order queue always has room, one entry per write ID):
 1. urgent eligible ports, round-robin;
 2. otherwise weighted ports (weight > 0) with a positive deficit, round-robin; a grant
    subtracts the burst's bytes ((len + 1) x DW/8) from the port's deficit;
-3. otherwise, if some weighted port is eligible, the cycle is a replenish: every requesting
-   weighted port whose deficit is at or below zero earns weight x 256 bytes, and nothing is
-   granted in that cycle;
+3. otherwise, if some weighted port is eligible, the cycle is a replenish: every weighted
+   non-urgent port whose deficit is at or below zero earns weight x 256 bytes, whether it
+   requests in that cycle or not, and nothing is granted in that cycle;
 4. otherwise ports of weight 0, round-robin.
 
 One rotating priority (``fa_rr_arb``) serves all classes. Deficits stay within
-[-255, weight x 256]. Under saturation every backlogged weighted port receives weight x 256
+[-255, weight x 256]. The replenish does not look at the request: a real port shows its next
+request one or two cycles after a grant (the DMA engine's request register empties first),
+and the replenish falls exactly there, in the cycle after the grant that used up the last
+positive deficit. With the request in the condition, the port whose grant ended a round
+would miss the next round's quantum whenever its next request was not yet visible, a bias
+against it at the top level that the unit bench's requesters, which never leave that gap,
+do not show. Since only a port at or below zero earns, a port that stopped requesting banks
+at most one quantum. Under saturation every backlogged weighted port receives weight x 256
 bytes per round, so byte shares converge to weight / sum of weights, to within one burst
 per port per round.
 
@@ -188,6 +195,58 @@ them) go on being granted and finishing, and all traffic drains after it resumes
 side (units reserve room before requesting, so a real port takes every beat) is described
 in doc/interfaces.rst.
 
+Deadlock argument: slot scheduler and arbiter together
+------------------------------------------------------
+
+The requirement asks that the slot scheduler and the arbiter be checked together for
+deadlock when all IDs are held by a stalled port. The argument, with the memory assumed live
+(a subordinate answers every transaction it has accepted, eventually):
+
+1. *An ID returns whatever any port does.* A read ID is freed when its last beat is delivered
+   to its port. The memory can always send (RREADY = 1, the ID's reorder-buffer region), and
+   the port always takes it: every unit reserves room for the whole response before it
+   requests (transmit FIFO space less outstanding read bytes, command-header, CFIS and PRD
+   buffers; doc/interfaces.rst), so delivery waits at most for the port's own output FIFO,
+   which drains into reserved room. A write ID is freed at its B: the write was requested only
+   with every beat present (the receive FIFO holds the burst, or the received-FIS engine its
+   FIS), W goes out in grant order without waiting for AW or for any port, and BREADY = 1.
+   So the pools refill at the memory's pace alone.
+2. *No port waits for another port except through the pools.* The shared resources are the
+   two ID pools, the AR/AW/W slices, the W-order queue (one entry per write ID, never full
+   while an ID is free), the reorder buffer (a region per ID) and the delivery and completion
+   picks (round-robin over ports that can take a beat or a completion; a port that cannot is
+   not a candidate). By 1 the pools depend on the memory only.
+3. *Inside a port every wait ends on the memory or the drive, never on the arbiter's other
+   clients.* The scheduler picks an issued slot (class, age; a non-queued command waits for
+   the earlier queued ones to complete); command fetch and PRD reads are read requests of
+   the port; the received-FIS write waits for the responses of the port's earlier writes
+   (by 1, memory only); PxCI/PxSACT clear after that write's response; the next non-queued
+   command waits for that completion. A drive that stops taking data fills the transmit FIFO,
+   so the port stops requesting reads and holds no read ID once its reads have landed; a
+   drive that stops sending empties the receive FIFO, so no write is requested. A port
+   therefore holds IDs over a long time only when the memory withholds their responses.
+4. *Eligible requests are granted within a bound.* Grants go to urgent ports first, then by
+   DWRR with deficits in [-255, weight x 256]; one round grants every other port at most
+   weight + 1 bursts, so an eligible non-urgent request waits at most one round plus a
+   replenish cycle, while urgent ports are bounded by their token buckets. The bench checks a
+   bound on every top-level row (grant-bound probe, doc/testplan.rst).
+5. *A stalled port cannot take the others' IDs.* Caps (PxQOS.RDCAP/WRCAP) bound what a port
+   holds; uncapped, a non-urgent port holds at most the pool less URG_IDS, since a non-urgent
+   grant needs more free IDs than the reservation. Urgent ports always find the reserved IDs.
+   An uncapped stalled port can leave the other non-urgent ports without IDs of that pool
+   until the memory answers it (starvation for the stall's length, not deadlock: by 1 its IDs
+   return when the memory answers); with caps the others keep the pool less the caps of
+   stalled ports and the reservation.
+6. *A stop completes.* PxCMD.ST = 0 blocks the port's requests (no grant two cycles after
+   ``block_i``), discards ungranted requests, and waits for the granted ones, which finish by
+   1; then the port is idle and CR falls. So a stop ends when the memory answers.
+
+Hence no cycle of waits contains only ports and the arbiter: every chain ends at the memory.
+Shown at the top level by ``qos_deadlock`` (a port holding its six write IDs while the memory
+withholds its B responses, and a drive holding HOLDp mid-frame; the others keep their rate;
+recovery; PxCMD.ST clear with the IDs held) and ``qos_urgent`` (urgent requests served while
+the others hold every ID they may take); in the unit bench by ``axi_arb_*_deadlock``.
+
 Timing boundary
 ---------------
 
@@ -266,7 +325,10 @@ Targets
   at half memory throughput (at least 100 samples per direction and phase; boot-drive, with
   one reserved ID per direction, needs 100000-cycle phases to collect them).
 * Shares within 5% of weight / sum of weights under saturation: DWRR rounds of
-  weight x 256 bytes; measured by a test (README).
+  weight x 256 bytes; measured at the eight-port top by ``qos_share.*`` and in the unit
+  bench by ``axi_arb_*_share`` (README).
+* Urgent wait at the eight-port top under saturation and with the other ports holding every
+  ID they may take: ``qos_urgent``; token bucket rate: ``qos_bucket`` (README).
 * 0.6 beats per cycle for eight Gen3 ports: one AR/AW per cycle, one ROB read per cycle.
 
 Verification hooks

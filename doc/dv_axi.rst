@@ -51,7 +51,13 @@ Behaviour:
   or on its B. An erroring read still returns all beats (data from memory); an erroring write
   consumes its data and leaves memory unchanged. ``clear_err_windows()``.
 * ``half_tput``: 1 moves at most one data beat, R or W, every second cycle overall (R and W
-  alternate when both wait); 2 does so per channel.
+  alternate when both wait); 2 does so per channel (``set_half_tput(mode)``).
+* Hold windows: ``add_b_hold_window(base, size)`` holds back the B response of every write
+  to the window, ``add_r_hold_window(base, size)`` the R beats of every read from it (a
+  burst already on R finishes first), until ``clear_b_hold_windows()`` /
+  ``clear_r_hold_windows()``. Responses of other addresses pass the held ones, whatever
+  ``rd_reorder`` and ``wr_reorder`` say (in order among themselves without reordering). The
+  QoS tests use them to make one port, or all but one, keep the IDs they hold.
 * An R beat once valid is held until RREADY and a B until BREADY, so the model also works with
   a manager that applies backpressure. W beats may come before their AW; they are buffered and
   matched in AW order. Read data is taken from memory when a beat is presented.
@@ -99,6 +105,14 @@ from its AW, or from its first W beat when W leads, to its B). ``check_idle()`` 
 nothing is open and otherwise lists every open transaction and returns 0; ``assert_idle()``
 reports a protocol error in that case. Tests call one of them at the end, and after a stop or
 reset of the design that must leave no transaction open.
+
+AxQOS windows: ``add_qos_window(base, size, qos)``: every AR or AW whose address lies in the
+window must carry that AxQOS (a protocol error otherwise); ``qos_checked`` counts the bursts
+compared; ``clear_qos_windows()``. Byte windows: ``add_byte_window(base, size)`` returns an
+index; ``byte_win_rd[index]`` and ``byte_win_wr[index]`` add ``(AxLEN + 1) * DATA_W / 8`` at
+each AR and AW handshake whose address lies in the window, which is what the manager was
+granted (the QoS tests' share and rate figures). ``open_in_range(base, size)`` counts the
+open transactions of an address range (the per-port stop check).
 
 Transaction log ``log_q`` (knobs ``log_en``, ``log_max``; ``clear_log()``): one record per
 completed transaction with ``is_write``, ``id``, ``addr``, ``len``, ``qos``, ``cache``,

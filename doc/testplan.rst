@@ -161,12 +161,23 @@ ncq_*                READ/WRITE FPDMA QUEUED: 32 tags, DMA Setup, SDB, tag     s
                      reordering and interleaving in the drive, PxSACT
 fbs_*                port multiplier model, FIS-based switching, device error  ss     planned
                      isolation, PxFBS.DEC
-qos_share            8 ports saturated at AXI half throughput: byte shares     ss     planned
-                     against PxQOS weights
-qos_urgent           urgent port's request-to-AxVALID wait under saturation    ss     planned
+qos_share.*          8 ports saturated at AXI half throughput: granted bytes   ss     exists
+                     per port against weighted max-min fair shares capped at
+                     the measured link demand (.rd, .wr, .mix, .unequal);
+                     AxQOS of every burst
+qos_urgent           urgent port's request-to-AxVALID wait, reads and writes,  ss     exists
+                     under saturation and with every other ID held
+qos_bucket           token-bucket rate of one port, alone and with the other   ss     exists
+                     seven saturating
+qos_deadlock         stalled port with its IDs held (B held; drive HOLDp       ss     exists
+                     mid-frame): others keep their rate, recovery, PxCMD.ST
+                     clear releases every ID with nothing left open
+qos_class            class pick within a port under a deep low-class NCQ       ss     planned
+                     backlog: command-FIS order and completion latency of
+                     high-class commands (needs queued commands in the drive)
 read_tput            8 ports streaming 8 KB Data FIS reads at Gen3: one READ   ss     exists
                      DMA EXT of 7 Data FISes per port, 6 measured at the PHY
-                     receive pins against the drive's own link counters
+                     receive pins against an ideal host (drive link counters)
 irq_latency          D2H FIS write response to interrupt, coalescing off:      ss     exists
                      READ/WRITE DMA EXT of 1-16 sectors, PxIE all and DHRS
 err_*                exists as hbd, hbf, crc_rx, rerr_tx, hold, code_err,      both   exists
@@ -227,17 +238,24 @@ PxCI write to the first dword of the H2D Register FIS (exists: ``pxci_latency``)
 Eight-port read throughput (exists: ``read_tput``)
   Each port streams READ DMA EXT of 8 KB Data FISes at Gen3; payload bytes per port divided
   by the cycles from the first to the last Data FIS dword at the PHY receive pins, against
-  the same drive model's rate with a host that never sends HOLDp (the drive's link counters);
-  target 95% per port. All eight ports run one READ DMA EXT of seven Data FISes (one PRD
+  link payload: the rate the same drive model reaches with an ideal host, one that answers
+  X_RDYp with R_RDYp and WTRMp with R_OK at the link's fixed turnaround and never sends
+  HOLDp; every slot the host makes the drive wait counts against the host; target 95% per
+  port. The fixed turnaround is the PHY model's round trip plus one slot for the host's
+  answer: 2 x (``link_delay`` + 2) + 1 = 9 slots of X_RDYp or WTRMp with the model's
+  default ``link_delay`` of 2. The ratio to the raw Gen3 payload rate (4 bytes per slot) is
+  printed too. All eight ports run one READ DMA EXT of seven Data FISes (one PRD
   entry per 8 KB); the first is the warm-up, the other six are measured. Pins: the frame
   probe ``fa_tb_top.rx_frame_q`` (SOFp to EOFp, FIS type descrambled, cycle and slot of the
   first and last payload dword, HOLDAp slots). Drive: ``link.data_tx_log`` (payload dwords,
   first and last payload slot, slots spent in HOLDAp for the host's HOLDp before and within
   the payload, X_RDYp and WTRMp waits). Reference: the drive's slot span of the measured
-  payload less its held slots, at the slot period seen at the pins. The pins and the drive
+  payload less its HOLDAp slots and its X_RDYp and WTRMp slots beyond the fixed turnaround,
+  at the slot period seen at the pins (``rtp_ideal``, also used by ``qos_share``). The pins and the drive
   must agree on payload, span and HOLDAp slots, and the measured windows of the ports must
   overlap for three quarters of the shortest. Data checked against the model per command.
-  Measured (``make test``): 100.0% on each of the eight ports, 41,721 cycles streamed together.
+  Measured: see the README's figures (``read_tput``); the figure before the ideal-host
+  reference (HOLDp slots only) was 100.0% on each port.
 
 D2H FIS EOF to interrupt (exists: ``irq_latency``)
   From the B handshake of the received-FIS write of the D2H Register FIS (AXI monitor log) to
@@ -249,11 +267,71 @@ D2H FIS EOF to interrupt (exists: ``irq_latency``)
   Also printed: EOFp of the D2H FIS at the PHY receive pins to the interrupt. Measured
   (``make test``): 7 cycles for every command.
 
-QoS share (planned: ``qos_share``)
-  Memory in half-throughput mode, every port saturated with reads and writes, each port's
-  buffers in its own statistics window of the memory model; bytes per window over a window
-  of cycles against weight over sum of weights; target within 5% (relative).
+QoS measurements at the eight-port top (``fa_test_qos_*.svh``)
+  Common set-up: 200-cycle memory latency, no random backpressure, in-order responses,
+  8 KB Data FISes, no drive HOLDp. Streams are non-queued READ DMA EXT (data as AXI writes)
+  or WRITE DMA EXT (data as AXI reads) of many 8 KB Data FISes, one command at a time: the
+  drive model has no queued commands yet, and ``qos_cmd()`` in ``fa_test_qos_lib.svh`` is the
+  one place to switch the streams to READ/WRITE FPDMA QUEUED. Bytes are counted by the AXI
+  monitor's byte windows, one per port over its whole memory area, as (AxLEN + 1) x 16 at
+  each AR and AW handshake (what the arbiter granted); AxQOS windows over the same areas
+  check every burst's AxQOS against the port's PxQOS.AXQOS (distinct per port) in every QoS
+  row. Grant-bound probe (``fa_tb_top``, all top-level rows): an eligible request (valid, and
+  the arbiter's block, cap, ID and token terms allow it) must be granted within
+  ``grant_bound`` eligible cycles (default 4,096; ``qos_share`` sets 4 x (sum of (weight +
+  2)) + 64, ``qos_deadlock`` 256), or the test fails.
 
-Urgent grant wait (planned: ``qos_urgent``)
-  From the urgent port's request valid at the arbiter to its AxVALID, under saturation by
-  the other ports; target 64 cycles.
+QoS share (exists: ``qos_share.rd``, ``.wr``, ``.mix``, ``.unequal``)
+  Memory half-throughput mode per channel (at most one data beat every two cycles on R and
+  on W); ``.mix`` runs even ports with READ DMA EXT and odd ports with WRITE DMA EXT and the
+  memory at half throughput overall (one beat every two cycles on R and W together), since
+  four Gen3 ports cannot saturate one channel at half throughput; each direction is a group
+  of its own. Window: from every port having moved 48 KB for 120,000 cycles, or until a port
+  nears the end of its command (commands are sized from a rough estimate so that all end
+  soon after the window). Reference: weighted max-min fair shares (water filling) of each
+  group's measured total, each port capped at its measured link demand: for READ DMA EXT
+  ports the ideal-host payload rate of its drive over the Data FISes inside the window
+  (``rtp_ideal``), for WRITE DMA EXT ports the raw Gen3 payload rate (the drive keeps no
+  receive records; these weight sets keep every share below it). Target: every port within
+  5% (relative). Weight sets: ``.rd`` 3,3,3,3,3,3,2,2, ``.wr`` 2,3,3,3,3,3,3,2, ``.mix``
+  3,3,3,2,3,3,2,3 (no port reaches its link rate: ``+qos_uncapped`` fails the row if the
+  reference caps one); ``.unequal`` 8,4,2,1,1,1,1,1 on READ DMA EXT, where ports 0 to 2 are
+  capped at their link demand and the rest share what is left. At least 200 bursts per port
+  in the window.
+
+Urgent grant wait (exists: ``qos_urgent``)
+  Port 3 urgent (PxQOS.URG); the other seven load the memory at half throughput overall
+  (ports 2, 4, 6 READ DMA EXT, 0, 1, 5, 7 WRITE DMA EXT). The urgent port runs two pairs of
+  8 KB WRITE and READ DMA EXT in each of two phases: plain saturation; and with the memory
+  holding back the B responses and R beats of every other port until both ID pools are down
+  to the URG_IDS reserved IDs (the others hold every ID they may take). Every request of the
+  urgent port, from its valid at the arbiter to the first cycle of the AR or AW with its
+  address (probe ``axv_wait_q``), reads and writes; target 64 cycles for every sample, with
+  at least 20 samples per direction and phase, and in the second phase 20 taken with the
+  pools at the reservation.
+
+Token bucket (exists: ``qos_bucket``)
+  QOS_TICK 64, port 5 with TBE, RATE 2, DEPTH 16 (0.5 bytes per cycle); memory at half
+  throughput per channel. Alone, then with the seven others running READ DMA EXT streams:
+  the port's granted bytes in both directions (the bucket is shared) over 48,000 cycles after
+  a warm-up; target within 5% of the programmed rate.
+
+Stalled port (exists: ``qos_deadlock``)
+  The required corner case "all IDs held by a stalled port", at full memory throughput so
+  that every port runs at its link rate; every port capped at 6 read and 6 write IDs. Port 2
+  (READ DMA EXT) has its B responses held by the memory until it holds its 6 write IDs;
+  port 5 (WRITE DMA EXT) has its drive send HOLDp in the middle of a Data FIS. For 30,000
+  cycles: port 2 keeps its 6 IDs, every other port moves at least 95% of the bytes it moved
+  in the 30,000 cycles before. The stall ends; every command completes against the model.
+  Then port 2 runs another READ DMA EXT, its B responses are held until it holds its 6 IDs
+  and PxCMD.ST is cleared: CR must read 1 while the IDs are held, the holds end 5,000 cycles
+  later, and in the cycle CR falls port 2 holds no ID and no AXI transaction in its memory
+  area is open; COMRESET recovery and a WRITE/READ pair follow. A stalled port's read IDs
+  cannot be held from the port side (a port requests a read only with room for all of it),
+  so a stalled drive leaves its port holding none; only the memory can hold read IDs, which
+  ``qos_urgent`` does.
+
+Class pick within a port (planned: ``qos_class``)
+  A deep low-class NCQ backlog on one port with high-class commands issued into it: their
+  command-FIS issue order and completion latency must show the class pick. Needs queued
+  commands in the drive model; not in the suite until they exist.

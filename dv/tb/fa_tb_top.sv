@@ -744,10 +744,10 @@ module fa_tb_top;
   // pool at or below URG_IDS).
   // ---------------------------------------------------------------------------------------
   longint unsigned grant_bound = 4096;
-  longint unsigned grant_wait_max[NP][2];
+  longint unsigned grant_wait_max     [NP][2];
   bit              axv_log_en = 1'b0;
-  int unsigned     axv_wait_q[NP][2][$];
-  bit              axv_full_q[NP][2][$];
+  int unsigned     axv_wait_q         [NP][2] [$];
+  bit              axv_full_q         [NP][2] [$];
 
   typedef struct {
     bit [AW-1:0]     addr;
@@ -777,8 +777,8 @@ module fa_tb_top;
       wire [4:0] urg_ids = (d == 0) ? u_dut.u_top.u_arb.glb_i.urg_rd_ids :
           u_dut.u_top.u_arb.glb_i.urg_wr_ids;
       longint unsigned elig_cnt = 0;
-      bit              wait_q = 1'b0;
-      tb_axv_req_t     pend_q [$];
+      bit wait_q = 1'b0;
+      tb_axv_req_t pend_q[$];
 
       initial grant_wait_max[p][d] = 0;
 
@@ -800,8 +800,12 @@ module fa_tb_top;
             elig_cnt++;
             if (elig_cnt > grant_wait_max[p][d]) grant_wait_max[p][d] = elig_cnt;
             if (elig_cnt > grant_bound) begin
-              tb_fail($sformatf("port %0d %s request eligible for %0d cycles without a grant", p,
-                                (d == 0) ? "read" : "write", elig_cnt));
+              tb_fail($sformatf(
+                      "port %0d %s request eligible for %0d cycles without a grant",
+                      p,
+                      (d == 0) ? "read" : "write",
+                      elig_cnt
+                      ));
             end
           end
           if (pend_q.size() != 0 && ((d == 0) ? (ar_new && axi_araddr == pend_q[0].addr) :

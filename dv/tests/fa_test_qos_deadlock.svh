@@ -84,12 +84,21 @@ task automatic test_qos_deadlock();
   lk.rx_hold_len = 10 * QDL_PHASE;
   lk.rx_hold_every = 700;
   t = 0;
-  while (qdl_held(QDL_PORT_B, 1'b1) != QDL_CAP || lk.own_hold_rem == 0) begin
+  while (qdl_held(
+      QDL_PORT_B, 1'b1
+  ) != QDL_CAP || lk.own_hold_rem == 0) begin
     @(posedge clk);
     t++;
     if (t > 20_000) begin
-      fail($sformatf("stall not reached: port %0d holds %0d write IDs, drive %0d hold %0d",
-                     QDL_PORT_B, qdl_held(QDL_PORT_B, 1'b1), QDL_PORT_D, lk.own_hold_rem));
+      fail($sformatf(
+           "stall not reached: port %0d holds %0d write IDs, drive %0d hold %0d",
+           QDL_PORT_B,
+           qdl_held(
+               QDL_PORT_B, 1'b1
+           ),
+           QDL_PORT_D,
+           lk.own_hold_rem
+           ));
       return;
     end
   end
@@ -119,14 +128,16 @@ task automatic test_qos_deadlock();
     end
   end
   if (b2[QDL_PORT_B] - b1[QDL_PORT_B] > longint'(QDL_CAP) * 256 && why == "") begin
-    why = $sformatf("stalled port %0d moved %0d bytes", QDL_PORT_B, b2[QDL_PORT_B] - b1[QDL_PORT_B]);
+    why =
+        $sformatf("stalled port %0d moved %0d bytes", QDL_PORT_B, b2[QDL_PORT_B] - b1[QDL_PORT_B]);
   end
   if (why != "") begin
     fail(why);
     return;
   end
-  $display("qos_deadlock: the other ports kept at least %0d%% of their rate while port %0d held its %0d write IDs and drive %0d held HOLDp",
-           QDL_KEEP_PCT, QDL_PORT_B, QDL_CAP, QDL_PORT_D);
+  $display({"qos_deadlock: the other ports kept at least %0d%% of their rate while port %0d held ",
+            "its %0d write IDs and drive %0d held HOLDp"}, QDL_KEEP_PCT, QDL_PORT_B, QDL_CAP,
+             QDL_PORT_D);
   // Recovery: every command completes (qos_run checks each against the model).
   wait fork;
   sb_check();
@@ -145,7 +156,9 @@ task automatic test_qos_deadlock();
   b0[QDL_PORT_B] = qos_wr_bytes(QDL_PORT_B);
   sw_issue(QDL_PORT_B, 32'(1) << c.slot);
   t = 0;
-  while (qos_wr_bytes(QDL_PORT_B) < b0[QDL_PORT_B] + 8 * 1024) begin
+  while (qos_wr_bytes(
+      QDL_PORT_B
+  ) < b0[QDL_PORT_B] + 8 * 1024) begin
     @(posedge clk);
     t++;
     if (t > 100_000) begin
@@ -155,7 +168,9 @@ task automatic test_qos_deadlock();
   end
   fa_tb_top.u_mem.add_b_hold_window(sw_port_base(QDL_PORT_B), SW_PORT_SPAN);
   t = 0;
-  while (qdl_held(QDL_PORT_B, 1'b1) != QDL_CAP) begin
+  while (qdl_held(
+      QDL_PORT_B, 1'b1
+  ) != QDL_CAP) begin
     @(posedge clk);
     t++;
     if (t > 20_000) begin
@@ -178,18 +193,18 @@ task automatic test_qos_deadlock();
       while (!fa_tb_top.prb_cr[QDL_PORT_B]) @(posedge clk);
       while (fa_tb_top.prb_cr[QDL_PORT_B]) @(posedge clk);
       n_open = fa_tb_top.u_mem.u_mon.open_in_range(sw_port_base(QDL_PORT_B), SW_PORT_SPAN);
-      h_rd = qdl_held(QDL_PORT_B, 1'b0);
-      h_wr = qdl_held(QDL_PORT_B, 1'b1);
-      $display("[qos_deadlock] port %0d: PxCMD.CR fell with %0d transactions open, %0d read and %0d write IDs held",
-               QDL_PORT_B, n_open, h_rd, h_wr);
+      h_rd   = qdl_held(QDL_PORT_B, 1'b0);
+      h_wr   = qdl_held(QDL_PORT_B, 1'b1);
+      $display({"[qos_deadlock] port %0d: PxCMD.CR fell with %0d transactions open, %0d read and ",
+                "%0d write IDs held"}, QDL_PORT_B, n_open, h_rd, h_wr);
       void'(sb.cmp_int("AXI transactions of the stopped port open when CR fell", 0, n_open));
       void'(sb.cmp_int("read IDs of the stopped port when CR fell", 0, h_rd));
       void'(sb.cmp_int("write IDs of the stopped port when CR fell", 0, h_wr));
     end
     sw_port_stop(QDL_PORT_B, 50_000, waited);
   join
-  $display("qos_deadlock: PxCMD.ST cleared with %0d write IDs held; CR fell %0d cycles later with every ID released",
-           QDL_CAP, waited);
+  $display({"qos_deadlock: PxCMD.ST cleared with %0d write IDs held; CR fell %0d cycles later ",
+            "with every ID released"}, QDL_CAP, waited);
   foreach (c.prds[i]) model.mem_forget(c.prds[i].addr, c.prds[i].bytes);
   sb_check();
   sw_recover_reset(QDL_PORT_B);

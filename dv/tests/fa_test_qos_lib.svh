@@ -90,8 +90,13 @@ function automatic fa_tb_cmd qos_cmd(int unsigned p, int unsigned slot, bit is_w
   fa_tb_cmd c;
   int unsigned left;
   int unsigned n;
-  c = sw_new_cmd(p, slot, is_write ? FA_TB_ATA_WRITE_DMA_EXT : FA_TB_ATA_READ_DMA_EXT, lba,
-                 n_fis * QOS_FIS_BYTES / FA_TB_SECTOR_BYTES);
+  c = sw_new_cmd(
+      p,
+      slot,
+      is_write ? FA_TB_ATA_WRITE_DMA_EXT : FA_TB_ATA_READ_DMA_EXT,
+      lba,
+      n_fis * QOS_FIS_BYTES / FA_TB_SECTOR_BYTES
+  );
   left = c.xfer_bytes;
   while (left > 0) begin
     n = (left > QOS_PRD_BYTES) ? QOS_PRD_BYTES : left;
@@ -154,10 +159,10 @@ function automatic bit qos_parse_list(string s, output int unsigned v[NP]);
       if (!digit || n >= NP) return 1'b0;
       v[n] = acc;
       n++;
-      acc = 0;
+      acc   = 0;
       digit = 1'b0;
     end else if (s[i] >= "0" && s[i] <= "9") begin
-      acc = acc * 10 + int'(s[i] - "0");
+      acc   = acc * 10 + int'(s[i] - "0");
       digit = 1'b1;
     end else begin
       return 1'b0;
@@ -171,7 +176,7 @@ task automatic qos_wait_started(bit [NP-1:0] mask, bit is_write_cmd[NP], longint
                                 int unsigned timeout, output bit ok);
   int unsigned t;
   bit all;
-  t = 0;
+  t  = 0;
   ok = 1'b0;
   while (t < timeout) begin
     all = 1'b1;

@@ -176,7 +176,7 @@ task automatic test_qos_share();
     end
     if (total[g] == 0.0) continue;
     qos_maxmin(w, cap, member, total[g], e);
-    worst = 0.0;
+    worst   = 0.0;
     worst_p = 0;
     for (int unsigned p = 0; p < NP; p++) begin
       real got;
@@ -186,11 +186,11 @@ task automatic test_qos_share();
       dev = (e[p] > 0.0) ? 100.0 * (got - e[p]) / e[p] : 100.0;
       $display({"[qos_share] port %0d (%s, weight %0d): %0d bytes, %.2f%% of the group; ",
                 "reference %.2f%% (link demand %.3f B/cycle%s); deviation %.2f%%"}, p,
-               is_wr[p] ? "WRITE DMA" : "READ DMA", wt[p], b1[p] - b0[p], 100.0 * got / total[g],
-               100.0 * e[p] / total[g], cap[p] / real'(t1 - t0),
-               (e[p] >= cap[p] * 0.999) ? ", capped" : "", dev);
+                 is_wr[p] ? "WRITE DMA" : "READ DMA", wt[p], b1[p] - b0[p], 100.0 * got / total[g],
+                 100.0 * e[p] / total[g], cap[p] / real'(t1 - t0),
+                 (e[p] >= cap[p] * 0.999) ? ", capped" : "", dev);
       if ((dev < 0.0 ? -dev : dev) > (worst < 0.0 ? -worst : worst)) begin
-        worst = dev;
+        worst   = dev;
         worst_p = p;
       end
       if ((b1[p] - b0[p]) / 256 < QSH_MIN_BURSTS && why == "") begin
@@ -200,18 +200,24 @@ task automatic test_qos_share();
         why = $sformatf("port %0d reaches its link demand in this weight set", p);
       end
     end
-    $display("qos_share: %s %s, worst deviation from the fair share %.2f%% (port %0d, target %0d%%)",
-             dir, g ? "AXI reads" : "AXI writes", worst, worst_p, QSH_TARGET_PCT);
+    $display(
+        "qos_share: %s %s, worst deviation from the fair share %.2f%% (port %0d, target %0d%%)",
+        dir, g ? "AXI reads" : "AXI writes", worst, worst_p, QSH_TARGET_PCT);
     if ((worst < 0.0 ? -worst : worst) > real'(QSH_TARGET_PCT) && why == "") begin
-      why = $sformatf("port %0d share deviates %.2f%% from its reference (target %0d%%)", worst_p,
-                      worst, QSH_TARGET_PCT);
+      why = $sformatf(
+          "port %0d share deviates %.2f%% from its reference (target %0d%%)",
+          worst_p,
+          worst,
+          QSH_TARGET_PCT
+      );
     end
   end
   if (!busy && t1 - t0 < QSH_WINDOW / 2 && why == "") begin
     why = $sformatf("a port neared the end of its command after %0d cycles of the window", t1 - t0);
   end
-  $display("[qos_share] %0d bursts checked for AxQOS; longest eligible wait for a grant: %0d cycles",
-           fa_tb_top.u_mem.u_mon.qos_checked, qsh_max_wait());
+  $display(
+      "[qos_share] %0d bursts checked for AxQOS; longest eligible wait for a grant: %0d cycles",
+      fa_tb_top.u_mem.u_mon.qos_checked, qsh_max_wait());
   if (why != "") fail(why);
 endtask
 

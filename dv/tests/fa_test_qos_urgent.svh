@@ -41,17 +41,27 @@ function automatic bit qur_check(string phase, bit need_full);
     end
     $display({"qos_urgent: %s, %s: %0d requests, longest request-to-AxVALID wait %0d cycles ",
               "(target %0d), %0d with the other ports holding every ID they may take"}, phase,
-             d ? "writes" : "reads", fa_tb_top.axv_wait_q[QUR_PORT][d].size(), mx, QUR_TARGET,
-             n_full);
+               d ? "writes" : "reads", fa_tb_top.axv_wait_q[QUR_PORT][d].size(), mx, QUR_TARGET,
+               n_full);
     if (mx > QUR_TARGET) begin
-      fail($sformatf("%s: urgent %s waited %0d cycles for AxVALID (target %0d)", phase,
-                     d ? "write" : "read", mx, QUR_TARGET));
+      fail($sformatf(
+           "%s: urgent %s waited %0d cycles for AxVALID (target %0d)",
+           phase,
+           d ? "write" : "read",
+           mx,
+           QUR_TARGET
+           ));
       return 1'b0;
     end
     if (fa_tb_top.axv_wait_q[QUR_PORT][d].size() < QUR_MIN_SAMPLES ||
         (need_full && n_full < QUR_MIN_SAMPLES)) begin
-      fail($sformatf("%s: too few urgent %s samples (%0d, %0d with the IDs held)", phase,
-                     d ? "write" : "read", fa_tb_top.axv_wait_q[QUR_PORT][d].size(), n_full));
+      fail($sformatf(
+           "%s: too few urgent %s samples (%0d, %0d with the IDs held)",
+           phase,
+           d ? "write" : "read",
+           fa_tb_top.axv_wait_q[QUR_PORT][d].size(),
+           n_full
+           ));
       return 1'b0;
     end
     fa_tb_top.axv_wait_q[QUR_PORT][d].delete();
@@ -114,9 +124,11 @@ task automatic test_qos_urgent();
     @(posedge clk);
     t++;
     if (t > 100_000) begin
-      fail($sformatf("the other ports never took every ID they may (free %0d read, %0d write)",
-                     fa_tb_top.u_dut.u_top.u_arb.u_rd.u_outst.free_cnt_i,
-                     fa_tb_top.u_dut.u_top.u_arb.u_wr.u_outst.free_cnt_i));
+      fail($sformatf(
+           "the other ports never took every ID they may (free %0d read, %0d write)",
+           fa_tb_top.u_dut.u_top.u_arb.u_rd.u_outst.free_cnt_i,
+           fa_tb_top.u_dut.u_top.u_arb.u_wr.u_outst.free_cnt_i
+           ));
       return;
     end
   end

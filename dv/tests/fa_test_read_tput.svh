@@ -43,17 +43,23 @@ function automatic bit rtp_ideal(int unsigned p, int unsigned first_frame, int u
   int unsigned fr[$];
   int unsigned turn;
   fa_drive_link lk;
-  lk = fa_tb_top.link_h[p];
+  lk   = fa_tb_top.link_h[p];
   turn = rtp_ideal_turn();
   for (int unsigned i = first_frame; i < fa_tb_top.rx_frame_q[p].size(); i++) begin
     if (fa_tb_top.rx_frame_q[p][i].fis_type == fa_drive_pkg::FIS_DATA) fr.push_back(i);
   end
   if (k1 < k0 || k1 >= fr.size() || k1 >= lk.data_tx_log.size()) begin
-    fail($sformatf("port %0d: Data FISes %0d..%0d asked, %0d at the pins, %0d in the log", p, k0,
-                   k1, fr.size(), lk.data_tx_log.size()));
+    fail($sformatf(
+         "port %0d: Data FISes %0d..%0d asked, %0d at the pins, %0d in the log",
+         p,
+         k0,
+         k1,
+         fr.size(),
+         lk.data_tx_log.size()
+         ));
     return 1'b0;
   end
-  bytes = 0;
+  bytes  = 0;
   waited = 0;
   for (int unsigned k = k0; k <= k1; k++) begin
     if (fa_tb_top.rx_frame_q[p][fr[k]].payload_dw != lk.data_tx_log[k].payload_dw ||
@@ -77,8 +83,8 @@ function automatic bit rtp_ideal(int unsigned p, int unsigned first_frame, int u
   if (span == 0 || waited >= span || win_cyc == 0 ||
       fa_tb_top.rx_frame_q[p][fr[k1]].last_slot -
       fa_tb_top.rx_frame_q[p][fr[k0]].first_slot != span) begin
-    fail($sformatf("port %0d: span of %0d slots, %0d waited, %0d cycles", p, span, waited,
-                   win_cyc));
+    fail($sformatf("port %0d: span of %0d slots, %0d waited, %0d cycles", p, span, waited, win_cyc
+         ));
     return 1'b0;
   end
   cyc_per_slot = real'(win_cyc) / real'(span);
@@ -203,9 +209,18 @@ function automatic bit rtp_measure(int unsigned p, int unsigned first_frame, bit
     return 1'b0;
   end
   rtp_first[p] = fa_tb_top.rx_frame_q[p][f0].first_cyc;
-  rtp_last[p] = fa_tb_top.rx_frame_q[p][fl].last_cyc;
-  if (!rtp_ideal(p, first_frame, RTP_WARMUP_FIS, RTP_FIS_COUNT - 1, ideal_bytes, ideal_span,
-                 ideal_wait, cyc_per_slot, ideal_cyc)) begin
+  rtp_last[p]  = fa_tb_top.rx_frame_q[p][fl].last_cyc;
+  if (!rtp_ideal(
+          p,
+          first_frame,
+          RTP_WARMUP_FIS,
+          RTP_FIS_COUNT - 1,
+          ideal_bytes,
+          ideal_span,
+          ideal_wait,
+          cyc_per_slot,
+          ideal_cyc
+      )) begin
     return 1'b0;
   end
   if (ideal_bytes != bytes || ideal_span != drv_slot || ideal_cyc != win_cyc) begin

@@ -149,7 +149,7 @@ module fa_axi_mon #(
     bit [ADDR_W-1:0] size;
     bit [3:0]        qos;
   } qos_win_t;
-  qos_win_t        qos_wins              [  $];
+  qos_win_t        qos_wins        [$];
   longint unsigned qos_checked = 0;
 
   // Byte windows: burst bytes per window at the address handshakes.
@@ -157,9 +157,9 @@ module fa_axi_mon #(
     bit [ADDR_W-1:0] base;
     bit [ADDR_W-1:0] size;
   } byte_win_t;
-  byte_win_t       byte_wins             [  $];
-  longint unsigned byte_win_rd           [  $];
-  longint unsigned byte_win_wr           [  $];
+  byte_win_t       byte_wins  [$];
+  longint unsigned byte_win_rd[$];
+  longint unsigned byte_win_wr[$];
 
   // Returns the index of the new window.
   function automatic int add_byte_window(bit [ADDR_W-1:0] base, bit [ADDR_W-1:0] size);
@@ -192,8 +192,10 @@ module fa_axi_mon #(
       if (addr >= qos_wins[w].base && addr - qos_wins[w].base < qos_wins[w].size) begin
         qos_checked++;
         if (qos != qos_wins[w].qos) begin
-          protocol_error($sformatf("%s at 0x%0h with AxQOS %0d, the window expects %0d", ch, addr,
-                                   qos, qos_wins[w].qos));
+          protocol_error(
+              $sformatf(
+              "%s at 0x%0h with AxQOS %0d, the window expects %0d", ch, addr, qos, qos_wins[w].qos
+              ));
         end
       end
     end
