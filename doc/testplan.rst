@@ -286,7 +286,7 @@ QoS share (exists: ``qos_share.rd``, ``.wr``, ``.mix``, ``.unequal``)
   on W); ``.mix`` runs even ports with READ DMA EXT and odd ports with WRITE DMA EXT and the
   memory at half throughput overall (one beat every two cycles on R and W together), since
   four Gen3 ports cannot saturate one channel at half throughput; each direction is a group
-  of its own. Window: from every port having moved 48 KB for 120,000 cycles, or until a port
+  of its own. Window: from every port having moved 16 KB for 120,000 cycles, or until a port
   nears the end of its command (commands are sized from a rough estimate so that all end
   soon after the window). Reference: weighted max-min fair shares (water filling) of each
   group's measured total, each port capped at its measured link demand: for READ DMA EXT

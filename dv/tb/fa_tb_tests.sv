@@ -158,6 +158,7 @@ module fa_tb_tests
   `include "fa_test_qos_urgent.svh"
   `include "fa_test_qos_bucket.svh"
   `include "fa_test_qos_deadlock.svh"
+  `include "fa_test_qos_write_tput.svh"
 `ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
 `endif

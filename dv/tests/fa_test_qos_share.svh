@@ -23,7 +23,7 @@
 // reference caps any port. Every burst's AxQOS is checked; the grant-bound probe runs with
 // a bound from the weights. Commands are checked against the model at the end.
 localparam int unsigned QSH_TARGET_PCT = 5;
-localparam longint unsigned QSH_WARMUP_BYTES = 48 * 1024;
+localparam longint unsigned QSH_WARMUP_BYTES = 16 * 1024;
 localparam longint unsigned QSH_TAIL_BYTES = 3 * QOS_FIS_BYTES;
 localparam int unsigned QSH_WINDOW = 120_000;
 localparam int unsigned QSH_MIN_BURSTS = 200;
@@ -97,7 +97,7 @@ task automatic test_qos_share();
     for (int unsigned p = 0; p < NP; p++) if (member[p]) size_e[p] = e[p];
   end
   for (int unsigned p = 0; p < NP; p++) begin
-    n_fis[p] = 3 + int'(size_e[p] * 1.25 * real'(QSH_WINDOW + 40_000) / real'(QOS_FIS_BYTES));
+    n_fis[p] = 3 + int'(size_e[p] * 1.15 * real'(QSH_WINDOW + 30_000) / real'(QOS_FIS_BYTES));
     fa_tb_top.link_h[p].data_tx_log.delete();
     fa_tb_top.link_h[p].data_tx_log_en = !is_wr[p];
     first_frame[p] = fa_tb_top.rx_frame_q[p].size();

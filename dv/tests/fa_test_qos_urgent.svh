@@ -19,7 +19,7 @@ localparam int unsigned QUR_TARGET = 64;
 localparam int unsigned QUR_MIN_SAMPLES = 20;
 localparam int unsigned QUR_CMD_FIS = 1;
 localparam int unsigned QUR_PAIRS = 2;
-localparam int unsigned QUR_OTHER_FIS = 10;
+localparam int unsigned QUR_OTHER_FIS = 14;
 
 // Urgent commands: QUR_PAIRS of WRITE then READ DMA EXT.
 task automatic qur_urgent_cmds(int unsigned base_lba);
