@@ -12,7 +12,10 @@
 //     replenish is one round of the DWRR. A port's next request shows only a cycle or two
 //     after its grant, and the replenish often falls in that gap (it follows the grant that
 //     used up the last positive deficit); a port is never positive and replenished, so one
-//     that stopped requesting banks at most one quantum;
+//     that stopped requesting banks at most one quantum. For the same gap, a weighted port
+//     granted in the last GAP_CYCLES cycles that still has a positive deficit holds the
+//     replenish off (the cycle grants nothing), so that its remaining quantum is not
+//     overtaken by a new round of the others;
 //   - ports of weight 0 are served, round-robin, only when no weighted port is eligible.
 // The grant is qualified by the port's current request, so a request withdrawn under flush
 // is never granted.
@@ -39,6 +42,9 @@ module fa_axi_pick #(
 );
 
   localparam int unsigned DEF_W = 18;  // signed deficit: quantum up to 255 x 256 = 65280
+  // Cycles after a grant in which a port's next request may not yet be in elig_q: the port
+  // shows it one or two cycles after the grant, elig_q one cycle later.
+  localparam int unsigned GAP_CYCLES = 3;
 
   if (NP < 1 || NP > 8) begin : g_np_check
     $error("fa_axi_pick: NP must be 1..8");
@@ -64,7 +70,7 @@ module fa_axi_pick #(
   // ---------------------------------------------------------------------------------------
   // Stage 2: class selection
   // ---------------------------------------------------------------------------------------
-  logic signed [DEF_W-1:0] deficit_q   [NP];
+  logic signed [DEF_W-1:0] deficit_q   [        NP];
   logic        [   NP-1:0] weighted;
   logic        [   NP-1:0] positive;
   logic        [   NP-1:0] urg_set;
@@ -74,6 +80,9 @@ module fa_axi_pick #(
   logic        [   NP-1:0] cand;
   logic        [   NP-1:0] rr_gnt;
   logic                    replenish;
+  logic        [   NP-1:0] gnt_hist_q  [GAP_CYCLES];
+  logic        [   NP-1:0] recent;
+  logic        [   NP-1:0] pos_gap_set;
 
   always_comb begin
     for (int p = 0; p < NP; p++) begin
@@ -98,7 +107,24 @@ module fa_axi_pick #(
     end
   end
 
-  assign replenish = advance_i && (urg_set == '0) && (pos_def_set == '0) && (wtd_set != '0);
+  // Grant history of the last GAP_CYCLES cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < GAP_CYCLES; i++) gnt_hist_q[i] <= '0;
+    end else begin
+      gnt_hist_q[0] <= gnt;
+      for (int i = 1; i < GAP_CYCLES; i++) gnt_hist_q[i] <= gnt_hist_q[i-1];
+    end
+  end
+
+  always_comb begin
+    recent = '0;
+    for (int i = 0; i < GAP_CYCLES; i++) recent = recent | gnt_hist_q[i];
+  end
+
+  assign pos_gap_set = recent & ~elig_q & ~urgent_i & weighted & positive;
+  assign replenish = advance_i && (urg_set == '0) && (pos_def_set == '0) &&
+      (pos_gap_set == '0) && (wtd_set != '0);
 
   // One rotating priority serves all three classes: a port's turn moves on whenever it is
   // granted, whatever class it was granted in.
