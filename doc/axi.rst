@@ -75,7 +75,12 @@ positive deficit. With the request in the condition, the port whose grant ended 
 would miss the next round's quantum whenever its next request was not yet visible, a bias
 against it at the top level that the unit bench's requesters, which never leave that gap,
 do not show. Since only a port at or below zero earns, a port that stopped requesting banks
-at most one quantum. Under saturation every backlogged weighted port receives weight x 256
+at most one quantum. For the same gap, a weighted non-urgent port granted in one of the last
+three cycles (``GAP_CYCLES``) whose deficit is still positive holds the replenish off: the
+cycle grants nothing, and the round ends only when that port has used its quantum or stayed
+away for three cycles. Without it, the last positive port of a round, absent from the
+registered eligibility for the cycles after each of its grants, would see the others earn a
+new quantum while it still spent its old one, and would not earn in that replenish. Under saturation every backlogged weighted port receives weight x 256
 bytes per round, so byte shares converge to weight / sum of weights, to within one burst
 per port per round.
 
@@ -242,10 +247,12 @@ deadlock when all IDs are held by a stalled port. The argument, with the memory 
    1; then the port is idle and CR falls. So a stop ends when the memory answers.
 
 Hence no cycle of waits contains only ports and the arbiter: every chain ends at the memory.
-Shown at the top level by ``qos_deadlock`` (a port holding its six write IDs while the memory
+Checked in the unit bench by ``axi_arb_*_deadlock`` (passing); at the top level by the rows
+``qos_deadlock`` (a port holding its six write IDs while the memory
 withholds its B responses, and a drive holding HOLDp mid-frame; the others keep their rate;
 recovery; PxCMD.ST clear with the IDs held) and ``qos_urgent`` (urgent requests served while
-the others hold every ID they may take); in the unit bench by ``axi_arb_*_deadlock``.
+the others hold every ID they may take), which are written and elaborated but not yet run
+(README, known issues).
 
 Timing boundary
 ---------------
@@ -325,10 +332,10 @@ Targets
   at half memory throughput (at least 100 samples per direction and phase; boot-drive, with
   one reserved ID per direction, needs 100000-cycle phases to collect them).
 * Shares within 5% of weight / sum of weights under saturation: DWRR rounds of
-  weight x 256 bytes; measured at the eight-port top by ``qos_share.*`` and in the unit
-  bench by ``axi_arb_*_share`` (README).
+  weight x 256 bytes; measured in the unit bench by ``axi_arb_*_share`` (README); at the
+  eight-port top the rows ``qos_share.*`` measure it, not yet run.
 * Urgent wait at the eight-port top under saturation and with the other ports holding every
-  ID they may take: ``qos_urgent``; token bucket rate: ``qos_bucket`` (README).
+  ID they may take: ``qos_urgent``; token bucket rate: ``qos_bucket`` (rows not yet run).
 * 0.6 beats per cycle for eight Gen3 ports: one AR/AW per cycle, one ROB read per cycle.
 
 Verification hooks

@@ -172,6 +172,8 @@ qos_bucket           token-bucket rate of one port, alone and with the other   s
 qos_deadlock         stalled port with its IDs held (B held; drive HOLDp       ss     exists
                      mid-frame): others keep their rate, recovery, PxCMD.ST
                      clear releases every ID with nothing left open
+qos_write_tput       8 ports streaming 8 KB Data FIS writes: payload rate per   ss     exists
+                     port at the drive, ratio to raw Gen3 (reported only)
 qos_class            class pick within a port under a deep low-class NCQ       ss     planned
                      backlog: command-FIS order and completion latency of
                      high-class commands (needs queued commands in the drive)
@@ -268,7 +270,9 @@ D2H FIS EOF to interrupt (exists: ``irq_latency``)
   (``make test``): 7 cycles for every command.
 
 QoS measurements at the eight-port top (``fa_test_qos_*.svh``)
-  Common set-up: 200-cycle memory latency, no random backpressure, in-order responses,
+  Status: the rows below and ``qos_write_tput`` are in the suite and elaborate (Verilator
+  lint of the bench); none has been run yet, so they stand in the known-issues list, and so
+  does ``read_tput`` with its new reference. Common set-up: 200-cycle memory latency, no random backpressure, in-order responses,
   8 KB Data FISes, no drive HOLDp. Streams are non-queued READ DMA EXT (data as AXI writes)
   or WRITE DMA EXT (data as AXI reads) of many 8 KB Data FISes, one command at a time: the
   drive model has no queued commands yet, and ``qos_cmd()`` in ``fa_test_qos_lib.svh`` is the

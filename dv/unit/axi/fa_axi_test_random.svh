@@ -6,7 +6,7 @@
 // drains and checks that the arbiter and the AXI port are idle. One phase resets the design
 // in the middle of its traffic. At the end every region is compared with the reference and
 // the run must have seen errors of both kinds in both directions, interleaved and reordered
-// read data, reordered write responses and port stops.
+// read data, reordered write responses and port stops (phase 1 has every kind of reordering).
 task automatic random_regs();
   qos_arr_t q;
   fa_glb_reg2hw_t g;
@@ -38,12 +38,15 @@ task automatic random_regs();
   $display("  tick %0d, reserved IDs %0d/%0d", g.qos_tick, g.urg_rd_ids, g.urg_wr_ids);
 endtask
 
-function automatic void random_traffic();
+// force_reorder: read reordering, read interleaving and write-response reordering on, whatever
+// the draws (the draws are made anyway, so the random sequence does not change).
+function automatic void random_traffic(bit force_reorder = 1'b0);
   int unsigned lmin;
   lmin = rng.range(1, 30);
   u_mem.set_latency(lmin, rng.range(lmin, 300));
   u_mem.set_ready_pct(rng.range(30, 100), rng.range(30, 100), rng.range(30, 100));
-  u_mem.set_reorder(rng.pct(70), rng.pct(50), rng.pct(70));
+  u_mem.set_reorder(rng.pct(70) || force_reorder, rng.pct(50) || force_reorder, rng.pct(70
+                    ) || force_reorder);
   u_mem.set_half_tput(rng.range(0, 2));
   for (int p = 0; p < NP; p++) begin
     gen_pm[p]   = rng.pct(30) ? 1000 : rng.range(20, 1000);
@@ -70,7 +73,8 @@ task automatic test_random();
   for (int unsigned ph = 0; ph < n_phase && !finished; ph++) begin
     $display("phase %0d (cycle %0d)", ph, cyc);
     random_regs();
-    random_traffic();
+    // One phase has every kind of reordering, so that the end check below can always be met.
+    random_traffic(ph == 1);
     gen_en = 1'b1;
     if (ph == n_phase / 2) begin
       int unsigned stops;

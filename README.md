@@ -83,9 +83,13 @@ Measured figures (storage-server unless noted):
 |---|---|---|
 | PxCI write to first H2D FIS dword: at most 40 cycles beyond the two memory round trips | 432-433 cycles with round trips of 200 + 201: 32 beyond (storage-server) | `make test`, row `pxci_latency` |
 | urgent port's grant wait: at most 64 cycles | at most 3 cycles | `make test`, row `axi_arb_ss_urgent` |
-| byte shares within 5% of weight at half AXI throughput (arbiter unit bench) | worst deviation 3.2% (storage-server), 0.8% (boot-drive, row `axi_arb_bd_share`) | `make test`, row `axi_arb_ss_share` |
+| byte shares within 5% of weight at half AXI throughput (arbiter unit bench) | worst deviation 0.63% (storage-server), 0.15% (boot-drive, row `axi_arb_bd_share`) | `make test`, row `axi_arb_ss_share` |
+| byte shares within 5% of the weighted max-min fair share at half AXI throughput, eight-port top, 8 KB Data FIS streams | not measured yet (rows built, not run: known issues) | `make test`, rows `qos_share.rd`, `.wr`, `.mix`, `.unequal` |
+| urgent port's request-to-AxVALID wait at most 64 cycles, eight-port top, saturation and all other IDs held | not measured yet (known issues) | `make test`, row `qos_urgent` |
+| token-bucket rate within 5%, alone and with the others saturating, eight-port top | not measured yet (known issues) | `make test`, row `qos_bucket` |
+| eight-port write stream, 8 KB Data FISes (reported, no target) | not measured yet (known issues) | `make test`, row `qos_write_tput` |
 | 500 MHz core clock, ASAP7, slow corner, after synthesis, per unit | all 12 units positive setup slack, worst 215 ps (fa_axi_arb) | `make syn-units` (doc/syn.rst) |
-| eight ports at 95% of Gen3 link payload on 8 KB reads | 100.0% on every port (host never throttled the drive) | `make test`, row `read_tput` |
+| eight ports at 95% of Gen3 link payload on 8 KB reads | not measured with the ideal-host reference yet (known issues); 100.0% on every port against the earlier reference, which counted only HOLDp slots against the host | `make test`, row `read_tput` |
 | D2H FIS to interrupt: at most 30 cycles after the last write response | 7 cycles | `make test`, row `irq_latency` (one-port storage-server build) |
 
 ## Known issues
@@ -97,7 +101,18 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
 
+- `qos_share.rd`, `qos_share.wr`, `qos_share.mix`, `qos_share.unequal`, `qos_urgent`,
+  `qos_bucket`, `qos_deadlock`, `qos_write_tput`: written and elaborated (Verilator lint of
+  the bench), not yet run: the eight-port build did not finish in the session that wrote
+  them. `read_tput`: its reference is now the ideal host (doc/testplan.rst), not yet run
+  against it. The arbiter change they motivated (DWRR replenish, doc/axi.rst) passes every
+  `axi_arb_*` unit row.
+
 Features not yet built or not yet shown by a test:
+- QoS class pick within a port under a deep low-class NCQ backlog (row `qos_class`,
+  planned in doc/testplan.rst): needs queued commands in the drive model. The QoS streams
+  at the top level use non-queued READ/WRITE DMA EXT commands of many 8 KB Data FISes, one
+  command at a time (`qos_cmd()` in dv/tests/fa_test_qos_lib.svh switches them).
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
   port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
