@@ -153,6 +153,13 @@ module fa_tb_tests
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
   `include "fa_test_sw_drv.svh"
+  // QoS at the eight-port top
+  `include "fa_test_qos_lib.svh"
+  `include "fa_test_qos_share.svh"
+  `include "fa_test_qos_urgent.svh"
+  `include "fa_test_qos_bucket.svh"
+  `include "fa_test_qos_deadlock.svh"
+  `include "fa_test_qos_write_tput.svh"
   `include "fa_test_reg_all.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */
