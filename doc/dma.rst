@@ -111,7 +111,8 @@ the number of entries (0 to 65535).
 The planner starts at ``(prd_idx, prd_off)`` of the command. While ``prd_idx < prdtl`` and
 ``prd_off`` is at or beyond the entry size it subtracts the size from ``prd_off`` and advances
 to the next entry, one entry per cycle while the entries are in the window (a DMA Setup
-buffer offset arrives as ``prd_idx = 0, prd_off = offset``). It then cuts the rest of the
+buffer offset arrives as ``prd_idx = 0, prd_off = offset``; the offset may be any even
+byte count, larger than one entry or than several, and end anywhere inside an entry). It then cuts the rest of the
 operation into bursts: each burst starts at ``DBA + prd_off``, and covers
 ``min(256 - addr[7:0], entry bytes left, operation limit)`` bytes, so a burst never crosses a
 256-byte boundary (hence never 4 KB) and never passes the end of a PRD entry. At the end of

@@ -350,14 +350,18 @@ PxSERR (0x30): SATA error, RW1C
 
 PxSACT (0x34): SATA active (NCQ tags), RW1S
   Bit *s* for s < NS. While PxCMD.ST = 1, writing 1 sets the bit; while ST = 0 writes are
-  ignored. Hardware clears bits (``hw2reg.sact_clr``): on an SDB FIS completion and in the stop
-  sequence. Bits at and above NS read 0. ``reg2hw.sact_set`` pulses for the bits that a write
+  ignored. Hardware clears bits (``hw2reg.sact_clr``): on a Set Device Bits FIS, for the
+  SActive bits of commands sent to that device and not yet completed, after the SDB's write
+  fence (doc/xport.rst, Native Command Queuing), and in the stop sequence. Software writes a
+  slot's PxSACT bit before its PxCI bit; the slot is queued when PxSACT reads 1 by the cycle
+  PxCI is set. Bits at and above NS read 0. ``reg2hw.sact_set`` pulses for the bits that a write
   set, see PxCI. Reset 0.
 
 PxCI (0x38): command issue, RW1S
   Bit *s* for s < NS. While PxCMD.ST = 1, writing 1 sets the bit; while ST = 0 writes are
-  ignored. Hardware clears bits (``hw2reg.ci_clr``) when a command completes and in the stop
-  sequence. Bits at and above NS read 0. ``reg2hw.ci_set`` pulses once, in the cycle the bits
+  ignored. Hardware clears bits (``hw2reg.ci_clr``) when a non-queued command completes, when
+  the D2H Register FIS that accepts a queued command (BSY = 0, DRQ = 0, ERR = 0) has passed
+  its write fence, and in the stop sequence. Bits at and above NS read 0. ``reg2hw.ci_set`` pulses once, in the cycle the bits
   first read 1, with the bits the write issued: written as 1 while ST = 1, below NS, and either
   0 before the write or cleared by hardware in the same cycle (that slot's old command
   completed and the write issued a new one; by the collision rule the bit reads 1). Writing 1
@@ -365,7 +369,9 @@ PxCI (0x38): command issue, RW1S
 
 PxSNTF (0x3C): SNotification, RW1C
   Bits 15:0 PMN: hardware sets bit *n* (``hw2reg.sntf_set``) when a Set Device Bits FIS with
-  the N bit arrives from port-multiplier port *n*; writing 1 clears. Reset 0.
+  the N bit arrives from port-multiplier port *n* (PMP 0 without a port multiplier), after
+  that SDB's write fence; writing 1 clears (a set in the cycle of a clearing write is lost, by
+  the collision rule). No interrupt of its own. Reset 0.
 
 PxFBS (0x40): FIS-based switching control
   ====== ===== ====== =======================================================================

@@ -310,6 +310,189 @@ sact_clr zero), no data phases, no follow-up. While quiescent the context is not
 at all; in ERROR only ``tfd_sts``/``tfd_err`` change. Data FISes of a context in ERROR are
 discarded without an event.
 
+Native Command Queuing and the other protocols: behaviour seen by software
+---------------------------------------------------------------------------
+
+This section is the behaviour the reference model and the top-level tests are written from.
+It restates, for this HBA, the Serial ATA AHCI specification 1.3.1 (sections 3.3.13 PxSACT,
+3.3.14 PxCI, 3.3.15 PxSNTF, 5 port operation and the port state machine, 6 error and
+recovery) and the Serial ATA specification revision 3.x (the DMA Setup, DMA Activate, Set
+Device Bits, PIO Setup and Data FIS layouts and the FPDMA QUEUED, PIO data-in and data-out,
+DMA and PACKET protocols). "After the fence" below means: in the cycle after the write
+response of the FIS write into the received-FIS region, which is issued only when every
+earlier AXI write of the port has its response (doc/rfis.rst); with PxCMD.FRE = 0 nothing
+is written and the action applies once every earlier write of the port has its response.
+
+Issuing a queued command
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Software builds the command (header W bit, PRDTL, CFIS READ FPDMA QUEUED 0x60 or WRITE
+  FPDMA QUEUED 0x61 with the tag in the count field bits 7:3, tag = slot number), then writes
+  the slot's PxSACT bit, then its PxCI bit (AHCI 1.3.1, section 3.3.13). A slot is *queued*
+  when its PxSACT bit reads 1 by the cycle its PxCI bit is set (the two may be written in
+  one cycle by no AXI-Lite transaction, so PxSACT must be written first); otherwise it is
+  *non-queued*, whatever its CFIS says. The HBA does not decode the command code.
+* PxSACT and PxCI writes are ignored while PxCMD.ST = 0. Writing 1 to a bit that reads 1
+  and is not being cleared in that cycle has no effect.
+
+PxCI, PxSACT, PxSNTF and the collision rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* PxCI of a queued slot clears after the fence of the D2H Register FIS with BSY = 0, DRQ = 0
+  and ERR = 0 that the device sends in answer to the command FIS (the device accepted the
+  command and released the bus; SATA 3.x FPDMA QUEUED protocol). The slot's PxSACT bit stays
+  1. PxCI of a non-queued slot clears at the command's completion, after the fence (and,
+  for a data command, after the PRD byte count write-back).
+* PxSACT bits clear only from a Set Device Bits FIS: the bits of its SActive field that
+  belong to commands sent to that device and not yet completed clear after the SDB's fence.
+  SActive bits of slots not sent, already completed, or at or above the slot count are
+  ignored. One SDB may clear any number of bits at once.
+* The stop sequence (PxCMD.ST 1 -> 0, COMRESET, GHC.HR) clears PxCI and PxSACT (AHCI 1.3.1,
+  sections 3.3.13 and 3.3.14); those clears are not completions.
+* PxSNTF (section 3.3.15): an SDB with the N bit sets bit PMP of PxSNTF (PMP 0 without a
+  port multiplier), after the fence like every other effect of that SDB. Software clears by
+  writing 1. PxSNTF raises no interrupt of its own.
+* Collision, bit by bit: the register unit applies hardware clears one cycle after the
+  completion pulse. In the cycle a hardware clear and a software write reach the same
+  register, a bit written as 1 reads 1 afterwards (software wins: for PxCI and PxSACT that
+  is a new issue of the slot), every other bit cleared by hardware reads 0 afterwards and is
+  never set again by the write, and every bit neither written as 1 nor cleared keeps its
+  value. The same holds for PxSNTF and PxIS (RW1C): a bit hardware sets in the cycle
+  software writes 1 to it reads 0. PxCI and PxSACT clear no later than the PxIS bit that
+  reports them sets (they ride in the same completion action), so a driver that reads PxIS
+  and then PxSACT never sees a reported completion whose bit still reads 1.
+
+Command transmission and the device's release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* One command is sent to a device at a time: after a command FIS (R_OK) the next command for
+  that device waits for the D2H Register FIS that releases it (BSY = 0), for a queued and a
+  non-queued command alike. Data phases of earlier queued commands may run between.
+* The order in which command FISes leave is the scheduler's pick order (doc/cmd.rst): with
+  every issued slot eligible, the highest effective class first, the oldest issued first in
+  a class, aging after PxQOS.AGE picks; a non-queued command waits until every earlier
+  queued command of its device has cleared its PxSACT bit, and a queued command waits until
+  every earlier non-queued command of its device has completed. The drive sees no
+  non-queued command while it has queued commands outstanding.
+* Pick-ahead: the next command of a device is chosen while the device works on the current
+  one (one pick ahead per device). A test that wants a predictable order over a set of slots
+  makes them all eligible at once, for example by issuing them behind an outstanding
+  non-queued command (the barrier holds them until that command completes) or while the
+  device has not released the previous command and no pick is waiting.
+
+DMA Setup
+~~~~~~~~~
+
+Device to host DMA Setup FIS (SATA 3.x): dword 0 bit 13 D (1 = device to memory), bit 14 I,
+bit 15 A (auto-activate); dword 1 bits 4:0 the tag (DMA buffer identifier low); dword 4 the
+DMA buffer offset; dword 5 the DMA transfer count.
+
+* The tag must name a slot that was sent to this device and has not completed (in its
+  context's active set), else the FIS is a protocol error (PxSERR.ERR.P and DIAG.T,
+  PxIS.IFS, fatal; see Errors).
+* Posted to DSFIS (offset 0x00, 7 dwords) when PxCMD.FRE = 1; PxIS.DSS when I = 1. The
+  DSFIS copy is written in arrival order with the other FISes of the port and is not
+  ordered behind the data phase it opens.
+* It opens the data phase of the tag: the PRD walk of that slot starts at byte ``offset`` of
+  its PRD table, counting the entries' sizes from entry 0 (the offset may end anywhere in an
+  entry, also on an even byte that is not a multiple of the entry size; it is not limited to
+  one entry); the phase may move ``count`` bytes. Each DMA Setup starts again from its own
+  offset: nothing is kept per tag between rounds, so the device may interleave rounds of
+  several tags and split one command into rounds in any order.
+* D = 1 (read): the Data FISes that follow are written at the current position, each
+  advancing it. D = 0 (write): with A = 1 and ``count`` != 0 the first Data FIS is sent
+  at once; with A = 0 the HBA waits for DMA Activate. Each DMA Activate sends one Data FIS of
+  ``min(bytes left of count, 8192)`` bytes. A DMA Activate with nothing left of the count,
+  or without an open memory-to-device phase, is a protocol error.
+* Transfer count check: a received Data FIS whose payload exceeds the bytes left of the
+  count is a protocol error (fatal; its payload up to the frame end, at most 8192 bytes, and
+  within the slot's PRD table, has been written to that slot's buffers only). Data beyond
+  the slot's PRD table is an overflow (PxIS.OFS, fatal). Fewer bytes than the count before
+  the next DMA Setup or the SDB is not an error.
+* PRDBC is not written back for queued commands (the SDB reports completion).
+
+Set Device Bits
+~~~~~~~~~~~~~~~
+
+SDB FIS (SATA 3.x): dword 0 bits 14 I, 15 N, 22:20 status high, 18:16 status low, 31:24
+error; dword 1 SActive.
+
+* Posted to SDBFIS (offset 0x58, 2 dwords) when FRE = 1.
+* PxTFD.STS bits 6:4 and 2:0 from the FIS, bits 7 and 3 keep their value; PxTFD.ERR = the
+  FIS error byte.
+* PxSACT bits clear as above; the data phase of a cleared tag closes.
+* PxIS.SDBS when I = 1 and ERR = 0; PxSNTF as above when N = 1.
+* ERR = 1 (status bit 0): the NCQ error below. The SActive bits of the same FIS still
+  clear (the device reports the commands that finished before the error).
+
+NCQ error and what software must do
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An SDB with ERR, or a D2H Register FIS with ERR for a queued command:
+
+* PxIS.TFES (not SDBS or DHRS), PxTFD = status and error of the FIS, after the fence.
+* The port stops issuing: no command FIS is sent on the port (with PxFBS.EN = 1: to that
+  device) until software clears PxCMD.ST; Data FISes and DMA Setups of the device are then
+  discarded; later FISes update PxTFD and the FIS region only.
+* PxSACT keeps every failed or aborted tag (the drive aborts all outstanding queued
+  commands); PxCI keeps every slot not yet accepted. PxCMD.CR stays 1, PxCMD.CCS is the last
+  slot sent.
+* Software recovery (AHCI 1.3.1, section 6.2.2): read PxCI and PxSACT; clear PxCMD.ST and
+  wait for CR = 0 (hardware then clears PxCI and PxSACT); clear PxSERR and PxIS; if PxTFD
+  shows BSY or DRQ, set PxCMD.CLO and wait for it to clear (or COMRESET); set ST; issue READ
+  LOG EXT (0x2F) log 10h as a non-queued PIO data-in command to learn the failing tag
+  (byte 0 bits 4:0; bit 7 NQ); reissue the other commands.
+
+Data FIS errors while queued commands are active
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A received Data FIS with a CRC, code or overflow error (the link answers R_ERRp), or a
+transmitted Data FIS answered with R_ERRp or aborted (AHCI 1.3.1, section 6.1.2, interface
+fatal error):
+
+* PxSERR.ERR.T and DIAG.C (received) or DIAG.H (transmitted); PxIS.IFS; fatal.
+* The received frame's payload went, cut-through, only into the failing slot's buffers at
+  its data-phase position; no other slot's buffers and nothing outside the PRD table is
+  written. Every AXI burst already granted completes (no transaction is left open);
+  nothing further is requested for the data phase.
+* No slot completes after the error: PxCI and PxSACT keep the failing slot and every other
+  outstanding slot, also if the device sends SDBs for them afterwards (they update PxTFD and
+  SDBFIS only). Software treats every bit still set as not completed: it clears ST, resets
+  the device (COMRESET, or READ LOG EXT if the device reports an NCQ error) and reissues
+  them.
+
+PIO data-out
+~~~~~~~~~~~~
+
+Per DRQ block the device sends a PIO Setup FIS with D = 0 and a transfer count (1 to 8192
+bytes, even); the HBA sends one Data FIS of that many bytes, taken from the PRD table at the
+position where the previous block ended (blocks continue through the table). PxIS.PSS when
+the PIO Setup has I = 1 and ERR = 0. At the Data FIS's R_OK, PxTFD.STS := E_Status; E_Status
+with BSY = 0 and DRQ = 0 completes the command (PRDBC write-back, then PxCI clears after the
+fence); E_Status with BSY = 1 waits for the next block's PIO Setup; E_Status with ERR is a
+task-file error (TFES). PIO data-in is the same with D = 1 and the Data FIS coming from the
+device.
+
+ATAPI
+~~~~~
+
+A command whose header has A = 1 is a PACKET command (PxCMD.ATAPI is stored and does not
+change the protocol; it tells the HBA that the device is ATAPI, section 3.3.7). After the
+command FIS the device asks for the packet with a PIO Setup (D = 0); the HBA sends the ATAPI
+command from the ACMD area at byte 0x40 of the command table as one Data FIS of
+``ceil(count / 4)`` dwords, at most 16 bytes (PxIS.PSS if I). The data phase follows: DMA
+(Data FISes from the device, or DMA Activate for data to the device) or PIO (PIO Setup and
+Data FIS per block), exactly as for ATA commands; a D2H Register FIS completes it. ATAPI
+commands are non-queued.
+
+Unknown FIS
+~~~~~~~~~~~
+
+A received FIS of a type other than 0x34, 0xA1, 0x5F, 0x41, 0x39 and 0x46 with good CRC is
+posted to UFIS (offset 0x60, its first 64 bytes) when FRE = 1; PxSERR.DIAG.F is set and with
+it PxIS.UFS (which reads DIAG.F and is cleared by clearing DIAG.F). The error is not fatal:
+the port goes on.
+
 Registers, completions and ordering
 -----------------------------------
 
