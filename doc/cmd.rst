@@ -132,6 +132,16 @@ when
   (``queued``): a non-queued command waits until every earlier queued command of its device
   has completed (its PxSACT bit cleared, ``cpl_sact_clr_i``).
 
+Cost and timing. The same-device relation is symmetric: ``fa_cmd_sched`` compares each pair
+of slot contexts once (NS * (NS - 1) / 2 comparators of ``FA_PMP_W`` bits, 496 at NS = 32)
+and mirrors the result; the barrier of a slot is then two AND-ORs of NS bits, registered in
+E (compare, AND, a 32-input OR and the eligibility AND: about ten gate levels). Per-device
+outstanding masks (``nonq_out`` and ``queued_out`` split by context) were weighed and not
+taken: the barrier needs the older row of a slot against its own device's mask, so every
+slot would select one of ``num_ctx`` masks of NS bits (NS * NS multiplexers of ``num_ctx``
+inputs, 16:1 in storage-server), larger than the pairwise comparators and no shallower; the
+exact age-ordered rule needs a pairwise relation in any form.
+
 With PxFBS.EN = 0 every slot has context 0, so both rules are port-wide. With PxFBS.EN = 1
 they apply per device: the devices behind a port multiplier run independently, and a device
 stopped by an error does not hold up the commands of the others.

@@ -63,15 +63,26 @@ module fa_cmd_sched
 
   assign aging_on = (age_thresh_i != '0);
 
+  // Same-device relation: symmetric, so one context comparator per pair of slots
+  // (NS * (NS - 1) / 2), mirrored; a slot is its own device. An unknown header counts as the
+  // same device as every slot.
+  slot_mask_t [NS-1:0] same;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NS; i++) begin
+      same[i][i] = 1'b1;
+      for (int unsigned j = i + 1; j < NS; j++) begin
+        same[i][j] = !hdr_valid_i[i] || !hdr_valid_i[j] || (ctx_i[i] == ctx_i[j]);
+        same[j][i] = same[i][j];
+      end
+    end
+  end
+
   // Barrier of slot i: AND-OR of its older row with the outstanding vectors of its device.
   always_comb begin
     for (int unsigned i = 0; i < NS; i++) begin
-      slot_mask_t same;
-      for (int unsigned j = 0; j < NS; j++) begin
-        same[j] = !hdr_valid_i[i] || !hdr_valid_i[j] || (ctx_i[i] == ctx_i[j]);
-      end
-      barrier[i] = |(older_i[i] & nonq_out_i & same) ||
-          (nonq_i[i] && |(older_i[i] & queued_out_i & same));
+      barrier[i] = |(older_i[i] & nonq_out_i & same[i]) ||
+          (nonq_i[i] && |(older_i[i] & queued_out_i & same[i]));
     end
   end
 

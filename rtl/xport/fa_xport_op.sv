@@ -7,7 +7,8 @@
 //              PIO Data FIS or ATAPI packet: PIO end), on the context read (ctx_rd_i);
 //   op_lrst_i: link reset: context 0 idle with status 0x7F, PxTFD = 0x7F, PxSIG = ~0;
 //   op_clo_i:  CLO: BSY and DRQ cleared in context 0 (ctx_rd_i), device released;
-//   op_rx_i:   answer of a FA_DMA_OP_RX on the working context (position, PIO end);
+//   op_rx_i:   answer of a FA_DMA_OP_RX on the working context (position, PIO end; more
+//              payload than the transfer count left is a protocol error);
 //   op_tx_i:   answer of a FA_DMA_OP_TX on the working context (position; an answer with
 //              no byte sent is an error: the frame was left open).
 // Outputs: the new context, whether to write it back, the fa_rfis request action (always
@@ -86,6 +87,12 @@ module fa_xport_op
   fa_ctx_t               adv_ctx;  // working context after the DMA answer
 
   assign cmd_bit = 32'd1 << cmd_slot_i;
+
+  // A received Data FIS may carry at most the bytes left of the transfer count (a non-queued
+  // DMA command has no count).
+  logic rx_over_count;
+  assign rx_over_count = (ctx_work_i.dp_remain != RemainUnknown) &&
+      (32'(drsp_bytes_i) > ctx_work_i.dp_remain);
 
   // Position after a DMA answer.
   always_comb begin
@@ -233,13 +240,19 @@ module fa_xport_op
       ctx_o = ctx_work_i;
       unique case (drsp_result_i)
         FA_DMA_OK: begin
-          ctx_o         = pio_ctx;
-          wb_o          = 1'b1;
-          rreq_en_o     = pio_rreq;
-          action_o      = pio_action;
-          prdbc_o       = pio_prdbc;
-          release_o     = pio_release;
-          evt_o.dev_err = pio_dev_err;
+          if (rx_over_count) begin
+            // More payload than the DMA Setup or PIO Setup transfer count left.
+            fail_o          = 1'b1;
+            evt_o.proto_err = 1'b1;
+          end else begin
+            ctx_o         = pio_ctx;
+            wb_o          = 1'b1;
+            rreq_en_o     = pio_rreq;
+            action_o      = pio_action;
+            prdbc_o       = pio_prdbc;
+            release_o     = pio_release;
+            evt_o.dev_err = pio_dev_err;
+          end
         end
         FA_DMA_STOPPED: ;
         default: begin
