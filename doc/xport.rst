@@ -93,6 +93,7 @@ dp_remain       bytes left: DMA Setup transfer count, PIO Setup transfer count, 
                 0xFFFFFFFF (unknown) for a non-queued DMA command
 pio_active      a PIO Setup was received; ``pio_estatus`` is applied at the end of its data
 pio_estatus     E_Status of that PIO Setup
+pio_irq         that PIO Setup had I = 1 (and no ERR): PxIS.PSS is set at its PIO end
 tfd_sts,        the device's last status and error as the host knows it; BSY is set in
 tfd_err         ``tfd_sts`` at R_OK of a command (not written to PxTFD)
 =============== =============================================================================
@@ -250,7 +251,8 @@ The ``dmat`` flag of a status is not used: a Data FIS ended early by DMATp count
 with the bytes ``fa_dma`` produced.
 
 PIO end (after the Data FIS of a PIO Setup, in either direction; only while
-``pio_active``): ``tfd_sts`` := E_Status, request (post = 0) PxTFD = {E_Status, ``tfd_err``};
+``pio_active``): ``tfd_sts`` := E_Status, request (post = 0) PxTFD = {E_Status, ``tfd_err``}
+and PxIS.PSS if ``pio_irq`` (so the interrupt follows the data's write responses);
 ``pio_active`` cleared; E_Status ERR: PxIS.TFES, ``dev_err``, state ERROR; else E_Status
 BSY = 0 and DRQ = 0: completion of the non-queued command (below).
 
@@ -284,9 +286,11 @@ Bits (0xA1)  and 2:0 from the FIS, 7 and 3 kept from ``tfd_sts``, error from the
              PxIS.SDBS if I and no ERR; N (bit 15): ``sntf_set`` bit PMP; ERR: TFES (not
              SDBS), ``dev_err``, state ERROR. The cleared slots leave ``active``; a data
              phase of a cleared slot closes.
-PIO Setup    post PSFIS (5 dwords); PxTFD = {status, error}; PxIS.PSS if I and no ERR in
-(0x5F)       the status. Needs state BUSY with ``nq_active`` (else proto_err):
-             ``pio_active``, ``pio_estatus`` = E_Status (dword 3 bits 31:24), ``dp_remain``
+PIO Setup    post PSFIS (5 dwords); PxTFD = {status, error}. Needs state BUSY with
+(0x5F)       ``nq_active`` (else proto_err): ``pio_active``, ``pio_irq`` = I and no ERR in
+             the status (PxIS.PSS is set at the PIO end, once the data of this PIO Setup
+             has been transferred: AHCI 1.3.1, section 3.3.5, PxIS.PSS),
+             ``pio_estatus`` = E_Status (dword 3 bits 31:24), ``dp_remain``
              = transfer count (dword 4 bits 15:0). D = 1: the next Data FIS goes to fa_dma
              (RX), then PIO end. D = 0: follow-up ATAPI packet if this context's packet is
              pending
@@ -466,8 +470,10 @@ PIO data-out
 
 Per DRQ block the device sends a PIO Setup FIS with D = 0 and a transfer count (1 to 8192
 bytes, even); the HBA sends one Data FIS of that many bytes, taken from the PRD table at the
-position where the previous block ended (blocks continue through the table). PxIS.PSS when
-the PIO Setup has I = 1 and ERR = 0. At the Data FIS's R_OK, PxTFD.STS := E_Status; E_Status
+position where the previous block ended (blocks continue through the table). At the Data
+FIS's R_OK (data-in: after the write responses of its payload), PxTFD.STS := E_Status and,
+when the PIO Setup had I = 1 and ERR = 0, PxIS.PSS (AHCI 1.3.1, section 3.3.5: PSS is set
+once the data of that PIO Setup has been transferred, also when E_Status has ERR); E_Status
 with BSY = 0 and DRQ = 0 completes the command (PRDBC write-back, then PxCI clears after the
 fence); E_Status with BSY = 1 waits for the next block's PIO Setup; E_Status with ERR is a
 task-file error (TFES). PIO data-in is the same with D = 1 and the Data FIS coming from the
@@ -480,7 +486,8 @@ A command whose header has A = 1 is a PACKET command (PxCMD.ATAPI is stored and 
 change the protocol; it tells the HBA that the device is ATAPI, section 3.3.7). After the
 command FIS the device asks for the packet with a PIO Setup (D = 0); the HBA sends the ATAPI
 command from the ACMD area at byte 0x40 of the command table as one Data FIS of
-``ceil(count / 4)`` dwords, at most 16 bytes (PxIS.PSS if I). The data phase follows: DMA
+``ceil(count / 4)`` dwords, at most 16 bytes (PxIS.PSS at its R_OK if I). The data phase
+follows: DMA
 (Data FISes from the device, or DMA Activate for data to the device) or PIO (PIO Setup and
 Data FIS per block), exactly as for ATA commands; a D2H Register FIS completes it. ATAPI
 commands are non-queued.
@@ -556,6 +563,7 @@ DMA result DATA_ERR                            hbd, halt
 DMA result PRD_ERR                             hbf, halt
 4th CFIS failure; R_ERR/abort on a Data FIS    tx_r_err, halt
 DMA TX answer with 0 bytes (frame left open)   proto_err, halt
+DMA RX answer beyond the transfer count left   proto_err, halt
 FIS out of place or of wrong length, bad PMP   proto_err (frame dropped)
 unknown FIS type                               unknown_fis (posted to UFIS)
 D2H / SDB / PIO E_Status with ERR              dev_err, dev_err_pmp = context

@@ -795,6 +795,7 @@ package fa_pkg;
     logic [31:0]          dp_remain;    // bytes left (DMA Setup count or PIO count)
     logic                 pio_active;   // PIO data phase (E_Status pending)
     logic [7:0]           pio_estatus;
+    logic                 pio_irq;      // that PIO Setup had I = 1: PxIS.PSS at the PIO end
     logic [7:0]           tfd_sts;
     logic [7:0]           tfd_err;
   } fa_ctx_t;

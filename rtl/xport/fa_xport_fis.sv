@@ -239,18 +239,19 @@ module fa_xport_fis
         end
         // ---------------------------------------------------------------- PIO Setup
         FA_FIS_PIO_SETUP: begin
-          kind_o                       = FA_RFIS_PSFIS;
-          ndw_o                        = 5'(FA_FIS_LEN_PIO_SETUP);
-          action_o.tfd_we              = 1'b1;
-          action_o.tfd_sts             = sts;
-          action_o.tfd_err             = err;
-          action_o.is_set[FA_PXIS_PSS] = flag_i && !sts_err;
-          ctx_o.tfd_sts                = sts;
-          ctx_o.tfd_err                = err;
+          kind_o           = FA_RFIS_PSFIS;
+          ndw_o            = 5'(FA_FIS_LEN_PIO_SETUP);
+          action_o.tfd_we  = 1'b1;
+          action_o.tfd_sts = sts;
+          action_o.tfd_err = err;
+          ctx_o.tfd_sts    = sts;
+          ctx_o.tfd_err    = err;
           if (live) begin
             if ((ctx_i.state == FA_DEV_BUSY) && ctx_i.nq_active) begin
               ctx_o.pio_active  = 1'b1;
               ctx_o.pio_estatus = estatus;
+              // PxIS.PSS once the data of this PIO Setup has been transferred (PIO end).
+              ctx_o.pio_irq     = flag_i && !sts_err;
               ctx_o.dp_remain   = {16'h0000, pio_count};
               if (!dw0.flag13) begin
                 // Host to device: the ATAPI packet first, else the PIO data.

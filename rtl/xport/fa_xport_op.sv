@@ -118,12 +118,13 @@ module fa_xport_op
     pio_release = 1'b0;
     pio_dev_err = 1'b0;
     if (pio_ctx_in.pio_active) begin
-      pio_ctx.pio_active = 1'b0;
-      pio_ctx.tfd_sts    = pio_ctx_in.pio_estatus;
-      pio_rreq           = 1'b1;
-      pio_action.tfd_we  = 1'b1;
-      pio_action.tfd_sts = pio_ctx_in.pio_estatus;
-      pio_action.tfd_err = pio_ctx_in.tfd_err;
+      pio_ctx.pio_active             = 1'b0;
+      pio_ctx.tfd_sts                = pio_ctx_in.pio_estatus;
+      pio_rreq                       = 1'b1;
+      pio_action.tfd_we              = 1'b1;
+      pio_action.tfd_sts             = pio_ctx_in.pio_estatus;
+      pio_action.tfd_err             = pio_ctx_in.tfd_err;
+      pio_action.is_set[FA_PXIS_PSS] = pio_ctx_in.pio_irq;
       if (pio_ctx_in.pio_estatus[FA_ATA_STS_ERR]) begin
         pio_action.is_set[FA_PXIS_TFES] = 1'b1;
         pio_ctx.state                   = FA_DEV_ERROR;
