@@ -99,13 +99,14 @@ CAP (0x000), HBA capabilities, RO
   26      SALP   0: no aggressive link power management
   27      SSS    0: no staggered spin-up; every port starts a COMRESET out of reset
   28      SMPS   0: no mechanical presence switch
-  29      SSNTF  0: **not yet built** (SNotification register)
-  30      SNCQ   0: **not yet built** (native command queuing)
+  29      SSNTF  0: PxSNTF is built but no top-level row has shown it yet
+  30      SNCQ   0: queued commands are built (doc/xport.rst, Native Command Queuing) but no
+                 top-level row has shown them passing in both configurations yet
   31      S64A   1: 64-bit addressing
   ======= ====== ===============================================================================
 
-  The five "not yet built" capabilities are named constants at the top of the register unit
-  and become 1 when the feature is built and tested. The register behaviour described below
+  These two and the three "not yet built" capabilities are named constants at the top of the
+  register unit and become 1 when the feature is built and tested. The register behaviour described below
   (PxSACT, PxSNTF, PxFBS, CCC) does not depend on these bits except where stated.
 
 GHC (0x004), global HBA control
