@@ -189,15 +189,32 @@ READ DMA (EXT) 0xC8/0x25  Data FISes of at most ``data_fis_bytes`` (a FIS cut by
                           continued in the next), then D2H status 0x50 with I = 1
 WRITE DMA (EXT) 0xCA/0x35 DMA Activate, one host Data FIS (at most 8192 bytes), repeated until
                           the count is reached, then D2H status 0x50
-READ/WRITE FPDMA QUEUED   D2H release (status 0x50, I = ``ncq_release_irq``); later per tag a
-0x60/0x61                 DMA Setup (tag in buffer id, byte offset, count; write: A =
-                          ``ncq_auto_activate``, else DMA Activate), the data, and an SDB FIS
-                          (I = 1) with the SActive bits of ``ncq_sdb_batch`` completions. Tags
-                          are served in ``ncq_order`` (arrival, newest first, random);
-                          ``ncq_interleave`` switches tags after every Data FIS (DMA Setup with
-                          the running offset)
+READ/WRITE FPDMA QUEUED   D2H release (status 0x50, I = ``ncq_release_irq``; tag = Count bits
+0x60/0x61                 7:3, sectors in Features); later per tag DMA Setup rounds (tag in the
+                          buffer id, byte offset = bytes moved so far, count = the round; I =
+                          ``ncq_dsetup_irq``; write: A = ``ncq_auto_activate``, else DMA
+                          Activate; a DMA Activate before every further Data FIS of the round),
+                          the round's data in Data FISes of at most ``data_fis_bytes``, and at
+                          the end an SDB FIS (I = ``ncq_sdb_irq``, N while
+                          ``ncq_sdb_notify_next``) with the SActive bits of ``ncq_sdb_batch``
+                          completions. Rounds: whole command, ``ncq_round_bytes``, random of 4 to
+                          ``ncq_round_rand`` bytes, or one Data FIS (``ncq_interleave``); after a
+                          round the tag goes to the back of the queue, so rounds of different
+                          tags interleave. The next tag: ``ncq_order`` (arrival, newest first,
+                          random, LBA elevator: lowest LBA at or above the last position, then
+                          wrap)
 READ LOG EXT 0x2F         page 10h only: the NCQ error log (tag, status, error, LBA, count; NQ
                           when there is none); reading it ends the NCQ error state
+WRITE SECTORS (EXT)       PIO data out: per DRQ block (1 sector; ``multi_sectors`` for WRITE
+0x30/0x34, WRITE MULTIPLE MULTIPLE) a PIO Setup (D = 0, I = 1 except the first block, status
+(EXT) 0xC5/0x39           0x58, E_Status 0xD0), one host Data FIS of the block; after the last
+                          block D2H status 0x50, I = 1; SET MULTIPLE MODE 0xC6 sets the block
+PACKET 0xA0               ATAPI: PIO Setup (D = 0, 12 bytes, E_Status 0xD0), the command packet
+                          in one host Data FIS; READ(10) of ``atapi_block_bytes`` blocks from the
+                          media at block * block_bytes / 512: Features bit 0 = 1 DMA (Data
+                          FISes), else PIO (per Data FIS a PIO Setup D = 1, I = 1, at most the
+                          byte count limit of LBA mid/high); D2H status 0x50, I = 1, count 03h.
+                          Other packets: D2H 0x51 ABRT. The signature knob gives EB140101h
 FLUSH CACHE (EXT),        D2H status 0x50
 SET FEATURES
 others                    D2H status 0x51, error ABRT
@@ -207,7 +224,14 @@ Error behaviour: a Data FIS answered with R_ERRp ends the command with status 0x
 ICRC|ABRT (queued: SDB with ERR). A non-data FIS answered with R_ERRp is sent again up to
 ``tx_retry_max`` times. A queued-command failure sends an SDB with ERR and the completions
 gathered so far, aborts every outstanding queued command and refuses new ones (error) until
-READ LOG EXT page 10h.
+READ LOG EXT page 10h. A non-queued command received while queued commands are outstanding
+is rejected as a drive does: D2H with status 0x51 and ABRT, every queued command dropped, the
+error log then reads NQ; it counts in ``nonq_rejects`` and, with ``nonq_reject_err`` (default),
+as a protocol error (the host must not send it). ``ncq_fail_tags`` makes chosen tags fail with
+``err_status``/``err_error`` when they are served (SDB with ERR). Collision knobs: with
+``ncq_sdb_hold`` (``ncq_rel_hold``) set, a completion SDB (the releasing D2H) waits, with
+``ncq_sdb_waiting`` (``ncq_rel_waiting``) = 1, until the test clears the knob, and leaves at
+the next slot. An unknown FIS is sent on demand with ``send_raw``.
 
 Checks (``$error``, ``err_count``): FIS types other than H2D Register and Data from the host,
 a C = 0 FIS that is not an SRST set or clear, a non-queued command while queued commands are
@@ -233,12 +257,24 @@ err_after_dw
 no_answer_next     0          ignore the next n commands completely
 corrupt_crc_next,  0, 0       corrupt the CRC of the next n FISes sent (of this type; 0 = any)
 corrupt_crc_type
-ncq_order          0          0 arrival, 1 newest first, 2 random (tag reordering)
-ncq_interleave     0          one Data FIS per DMA Setup, switching tags
+ncq_order          0          0 arrival, 1 newest first, 2 random, 3 LBA elevator
+ncq_interleave     0          one Data FIS per DMA Setup round, switching tags
+ncq_round_bytes    0          bytes per DMA Setup round (multiple of 4; 0 = the whole command)
+ncq_round_rand     0          non-zero: rounds of a random 4 to this many bytes
 ncq_auto_activate  0          A bit in the DMA Setup of queued writes
 ncq_gather         0          slots to wait for more commands before a data phase
 ncq_sdb_batch      1          completions per SDB FIS
 ncq_release_irq    0          I bit of the D2H release
+ncq_sdb_irq        1          I bit of completion SDBs
+ncq_sdb_notify_next 0         the next n completion SDBs carry N = 1
+ncq_dsetup_irq     0          I bit of DMA Setup
+ncq_max_tags       32         queue depth reported (IDENTIFY word 75); a higher tag is an error
+ncq_fail_tags      0          tags that fail when served (SDB with ERR, err_status/err_error)
+ncq_sdb_hold,      0          hold the next completion SDB / the next D2H release (collisions)
+ncq_rel_hold
+nonq_reject_err    1          a rejected non-queued command also counts as an error
+multi_sectors      4          DRQ block of WRITE MULTIPLE (SET MULTIPLE MODE sets it)
+atapi_block_bytes  2048       logical block of the ATAPI READ(10)
 quiet              0          errors printed without ``$error``
 ================== ========== =====================================================================
 
@@ -252,7 +288,15 @@ i)``, ``write_byte``, ``read_byte``, ``fill(lba, count, seed)``, ``read_sectors(
 ``last_h2d_valid``, ``rx_fis_log`` (every accepted FIS, ``log_rx_fis``), counters
 ``cmd_count``, ``cmd_by_op[256]``, ``ctrl_fis_count``, ``rx_fis_count``, ``rx_data_fis``,
 ``rx_bad_frames``, ``tx_fis_count``, ``tx_data_fis``, ``tx_fail``, ``sig_count``,
-``ncq_cmds``, ``ncq_done``, ``sdb_count``, ``reset_count``, ``err_count``.
+``ncq_cmds``, ``ncq_done``, ``sdb_count``, ``reset_count``, ``err_count``, ``nonq_rejects``,
+``ncq_peak`` (most queued commands outstanding at once), ``pio_out_blocks``, ``atapi_cmds``,
+``atapi_last_cdb``. Logs the top-level software layer drains every core cycle
+(``dv/tb/fa_sw_ncq.svh``): ``tx_fis_log`` (every non-data FIS the host answered with R_OKp, in
+order: what the reference model predicts the FIS region and registers from), ``rx_cmd_log``
+(commands received in order: the tag of a queued one, 32 for a non-queued one; the order the
+command FISes left the host's PHY pins), ``dsetup_log`` (DMA Setup rounds: tag, offset,
+count, direction, A), ``ncq_done_log`` (tags in completion order), ``sdb_log`` (SActive field
+of every SDB).
 
 A test fails on any model error: the models raise ``$error`` (which stops a Verilator run) and
 a test should also check ``u_drive.errors()`` and ``u_phy.err_count`` before it prints PASS.

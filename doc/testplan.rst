@@ -157,8 +157,48 @@ dev_err              D2H with ERR: a WRITE aborted at once (0x51/0x04) and a   b
                      on, then WRITE/READ pair
 reg_*                register reset values, access types, GHC.HR, IS and       both   regtest
                      interrupt lines (register model fa_reg_model)                    rows
-ncq_*                READ/WRITE FPDMA QUEUED: 32 tags, DMA Setup, SDB, tag     ss     planned
-                     reordering and interleaving in the drive, PxSACT
+ncq_rw               one queued write, one queued read of the same sectors      both   not run
+                     (read-back), a read and a write outstanding together with
+                     I = 1 in the releasing D2H: memory, media, DSFIS/SDBFIS/
+                     RFIS, PxCI at release, PxSACT at SDB, PxIS, PxTFD, IRQ
+ncq_depth            every slot queued at once (32 / 8 in bd), drive order       both   not run
+                     random, LBA elevator, newest first; all tags outstanding
+                     at the drive, completion order differs from arrival
+ncq_sdb              SDBs clearing four PxSACT bits at once with I = 1 and      both   not run
+                     I = 0 (no SDBS); SDB with N: PxSNTF bit 0, cleared by W1C
+ncq_ofs              DMA Setup rounds of 3000, 12,004 and random 4..6000 bytes  both   not run
+                     interleaved over four tags, PRD entries of 1534/2050/4096
+                     bytes across 4 KB: offsets not multiples of 512 or of the
+                     entries; writes with auto-activate on and off; read-back
+ncq_err              SDB with ERR for one of six queued reads: TFES, PxTFD,     both   not run
+                     PxSACT keeps the failed and aborted tags, no new command;
+                     recovery ST/CR/clear/CLO if BSY/ST, READ LOG EXT 10h
+                     names the tag (page checked byte for byte), reissue
+ncq_rerr             (required) CRC error on a Data FIS of slot 1 with slots    both   not run
+                     2, 3 outstanding: R_ERRp, ERR.T/DIAG.C/DIAG.H, IFS, no
+                     completion after it, only slot 1's buffers hold the
+                     frame, AXI idle, held command; log, reissue
+ncq_coll             (required) SDB clearing PxSACT[a] against a PxSACT or      both   not run
+                     PxCI write of slot b, and the releasing D2H clearing
+                     PxCI[a] against a PxCI write, swept over -6..+6 cycles
+                     (-3..+3 in bd) from the measured clear; a cleared bit never
+                     reads 1 again, the written bit reads 1, model checks
+ncq_random           random queued batches (1..NS slots, orders, rounds, A,     both   not run
+                     SDB batching and I bits, Data FIS size, HOLDp) with AXI
+                     backpressure, random latency, reordering; fixed seeds
+ncq_mixed            queued and non-queued in one issue and behind each other:  both   not run
+                     order at the drive follows the barriers, no rejection
+ncq_sched            31 queued slots (7 in bd) over four classes and three      both   not run
+                     ages behind a non-queued read: pick order at the PHY
+                     against fa_tb_model.predict_sched, AGE 0, 2 and 6
+pio_out              WRITE SECTORS EXT of 1 and 5 blocks, WRITE MULTIPLE EXT    both   not run
+                     of 10 sectors in blocks of 4: PSS, DHRS, PRDBC, read-back
+atapi                signature EB14h, PxCMD.ATAPI, PACKET READ(10) from ACMD    both   not run
+                     with a DMA and a PIO data phase (byte count limit 4096)
+ufis                 unknown FIS of 6 and 20 dwords: UFIS (first 64 bytes),    both   not run
+                     DIAG.F, UFS, the port goes on; UFS cleared through DIAG.F
+ncq_tput             read_tput with 32 queued READ FPDMA QUEUED of one 8 KB     ss     not run
+                     Data FIS per port, measured as read_tput; target 95%
 fbs_*                port multiplier model, FIS-based switching, device error  ss     planned
                      isolation, PxFBS.DEC
 qos_share            8 ports saturated at AXI half throughput: byte shares     ss     planned
@@ -206,8 +246,18 @@ after it; a PxCI write that must not issue (ST = 0, or a device error not yet re
 
 Every test sets its own cycle watchdog (``set_watchdog``, default 2,000,000 core cycles).
 
-Planned cover points: NCQ tag count in flight, DMA Setup buffer offset non-zero, Data FIS
-sizes cut by DMATp, HOLDp during receive and transmit, AXI error responses per source.
+Covergroups of ``fa_tb_cov_ncq`` (``dv/model/fa_tb_cov_ncq.svh``), sampled by the queued-
+command software layer (``dv/tb/fa_sw_ncq.svh``) and the ncq tests: ``cg_batch`` queued
+commands per batch (1, 2-7, 8, 9-31, 32); ``cg_reorder`` reorder distance (completion
+position minus arrival position at the drive: 0, 1-3, 4-15, 16 and more); ``cg_dsetup`` DMA
+Setup offset zero or not, not a multiple of 512, direction, auto-activate of writes, cross of
+direction and offset; ``cg_sdb`` SActive bits per SDB (0, 1, 2-4, 5 and more);
+``cg_collision`` measured offset of the register write from the hardware clear (-4 .. +4
+cycles) per kind (SDB against a PxSACT write, SDB against a PxCI write, releasing D2H against
+a PxCI write); ``cg_pick`` class and promotion of every scheduler pick.
+
+Planned cover points: Data FIS sizes cut by DMATp, HOLDp during receive and transmit, AXI
+error responses per source.
 
 Performance targets
 -------------------

@@ -76,7 +76,7 @@ class fa_tb_cmd;
 
   // The five dwords of the H2D Register FIS (Serial ATA specification, Register FIS host
   // to device): C = 1, PMP 0, count and LBA of the 48-bit commands.
-  function void cfis(output bit [31:0] dw[5]);
+  virtual function void cfis(output bit [31:0] dw[5]);
     bit [15:0] count;
     bit [15:0] features;
     count = (sectors >= 65536) ? 16'h0000 : 16'(sectors);
@@ -90,7 +90,7 @@ class fa_tb_cmd;
 
   // Command header DW0 (Serial ATA AHCI 1.3.1, command list structure): PRDTL, PMP 0, C 0,
   // B 0, R 0, P 0, W, A 0, CFL 5.
-  function bit [31:0] hdr_dw0();
+  virtual function bit [31:0] hdr_dw0();
     return {16'(prds.size()), 4'h0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, is_write, 1'b0, 5'd5};
   endfunction
 endclass

@@ -375,4 +375,6 @@ class fa_tb_model;
   function bit irq_port(int unsigned p);
     return ghc_ie && is_pending(p);
   endfunction
+
+  `include "fa_tb_model_ncq.svh"
 endclass

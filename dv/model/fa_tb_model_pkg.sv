@@ -69,9 +69,11 @@ package fa_tb_model_pkg;
   /* verilator lint_off WIDTHEXPAND */
   `include "fa_tb_rng.svh"
   `include "fa_tb_cmd.svh"
+  `include "fa_tb_qcmd.svh"
   `include "fa_tb_sb.svh"
   `include "fa_tb_model.svh"
   `include "fa_tb_cov.svh"
+  `include "fa_tb_cov_ncq.svh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDSIGNAL */
 `ifdef FA_TB_REG_TESTS

@@ -86,6 +86,10 @@ module fa_tb_tests
   // Software layer
   // ---------------------------------------------------------------------------------------
   `include "fa_sw.svh"
+  `include "fa_sw_ncq.svh"
+  for (genvar gp = 0; gp < NP; gp++) begin : g_drv_link
+    fa_tb_drv_link #(.PORT(gp)) u_drv_link (.clk(clk));
+  end
 
   // ---------------------------------------------------------------------------------------
   // Common start and end
@@ -152,6 +156,21 @@ module fa_tb_tests
   `include "fa_test_errinj_all.svh"
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
+  // native command queuing, PIO data out, ATAPI, unknown FIS
+  `include "fa_test_ncq_rw.svh"
+  `include "fa_test_ncq_depth.svh"
+  `include "fa_test_ncq_sdb.svh"
+  `include "fa_test_ncq_ofs.svh"
+  `include "fa_test_ncq_err.svh"
+  `include "fa_test_ncq_rerr.svh"
+  `include "fa_test_ncq_coll.svh"
+  `include "fa_test_ncq_random.svh"
+  `include "fa_test_ncq_mixed.svh"
+  `include "fa_test_ncq_sched.svh"
+  `include "fa_test_pio_out.svh"
+  `include "fa_test_atapi.svh"
+  `include "fa_test_ufis.svh"
+  `include "fa_test_ncq_tput.svh"
 `ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
 `endif

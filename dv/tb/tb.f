@@ -8,5 +8,6 @@
 -f dv/agents/agents_phy_drive.f
 dv/model/fa_tb_model_pkg.sv
 dv/tb/fa_tb_order_chk.sv
+dv/tb/fa_tb_drv_link.sv
 dv/tb/fa_tb_tests.sv
 dv/tb/fa_tb_top.sv

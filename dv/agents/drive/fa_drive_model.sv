@@ -5,8 +5,10 @@
 // (dev_rx_*) and presents its next dword on dev_tx_* (taken by the PHY at the next slot).
 // dev_reset (COMRESET received, hot plug) resets the device; after the link comes up it sends
 // its signature in a D2H Register FIS. Commands: IDENTIFY DEVICE (PIO in), READ and WRITE DMA
-// (EXT), READ and WRITE FPDMA QUEUED (D2H release, DMA Setup per tag, tag reordering, SDB
-// completion), READ LOG EXT page 10h, FLUSH CACHE (EXT), SET FEATURES; others are aborted.
+// (EXT), READ and WRITE FPDMA QUEUED (D2H release, DMA Setup rounds per tag with buffer
+// offsets, tag reordering, SDB completion, NCQ errors), READ LOG EXT page 10h, PIO data out
+// (WRITE SECTORS / MULTIPLE), ATAPI PACKET with READ(10), FLUSH CACHE (EXT), SET FEATURES,
+// SET MULTIPLE MODE; others are aborted. doc/dv_drive.rst describes the knobs.
 // Everything received is checked (CRC, framing, FIS type and length, C bit, command sequence);
 // a violation raises $error and counts in err_count (or link.err_count for link errors).
 // Knobs and API: see the tasks and variables below; a test reaches them by hierarchical
@@ -40,6 +42,17 @@ module fa_drive_model
   /* verilator lint_off PROCASSINIT */
 
   localparam int unsigned NCQ_TAGS = 32;
+  // ATA commands of the PIO data-out and ATAPI paths (ATA8-ACS), the ATAPI READ(10) operation
+  // code and interrupt reason (SCSI MMC; Serial ATA, ATAPI over the packet protocol).
+  localparam bit [7:0] ATA_WRITE_SECTORS = 8'h30;
+  localparam bit [7:0] ATA_WRITE_SECTORS_EXT = 8'h34;
+  localparam bit [7:0] ATA_WRITE_MULTIPLE = 8'hC5;
+  localparam bit [7:0] ATA_WRITE_MULTIPLE_EXT = 8'h39;
+  localparam bit [7:0] ATA_SET_MULTIPLE = 8'hC6;
+  localparam bit [7:0] ATA_PACKET = 8'hA0;
+  localparam bit [7:0] SCSI_READ10 = 8'h28;
+  localparam int unsigned ATAPI_CDB_BYTES = 12;
+  localparam bit [7:0] ATAPI_IREASON_DONE = 8'h03;  // I/O = 1, C/D = 1: status phase
 
   typedef struct {
     bit          write;
@@ -79,12 +92,33 @@ module fa_drive_model
   int unsigned corrupt_crc_next = 0;  // corrupt the CRC of the next n FISes sent
   bit [7:0] corrupt_crc_type = 8'h00;  // only FISes of this type (0: any)
   // queued commands
-  int unsigned ncq_order = 0;  // 0: arrival order, 1: newest first, 2: random
-  bit ncq_interleave = 1'b0;  // one Data FIS per DMA Setup, switching tags between them
+  int unsigned ncq_order = 0;  // 0: arrival order, 1: newest first, 2: random, 3: LBA elevator
+  bit ncq_interleave = 1'b0;  // one Data FIS per DMA Setup round, switching tags between them
+  int unsigned ncq_round_bytes = 0;  // bytes per DMA Setup round (multiple of 4; 0: all)
+  int unsigned ncq_round_rand = 0;  // non-zero: each round 4 .. this many bytes (random)
   bit ncq_auto_activate = 1'b0;  // A bit in DMA Setup for writes (no first DMA Activate)
   int unsigned ncq_gather = 0;  // slots to wait for more commands before a data phase
   int unsigned ncq_sdb_batch = 1;  // completions gathered per SDB FIS
   bit ncq_release_irq = 1'b0;  // I bit of the D2H FIS that releases a queued command
+  int unsigned ncq_max_tags = NCQ_TAGS;  // queue depth (IDENTIFY word 75)
+  bit ncq_sdb_irq = 1'b1;  // I bit of a completion SDB
+  int unsigned ncq_sdb_notify_next = 0;  // the next n completion SDBs carry N = 1
+  bit ncq_dsetup_irq = 1'b0;  // I bit of DMA Setup
+  bit [31:0] ncq_fail_tags = '0;  // these tags fail when served (err_status / err_error)
+  // Collision knobs: with ncq_sdb_hold set, a completion SDB waits (ncq_sdb_waiting = 1) until
+  // the test clears ncq_sdb_hold, and leaves at the next slot; ncq_rel_hold and
+  // ncq_rel_waiting do the same for the D2H Register FIS that releases a queued command.
+  bit ncq_sdb_hold = 1'b0;
+  bit ncq_sdb_waiting = 1'b0;
+  bit ncq_rel_hold = 1'b0;
+  bit ncq_rel_waiting = 1'b0;
+  // Non-queued commands received while queued ones are outstanding are aborted (D2H with ERR
+  // and ABRT, every queued command dropped, as a drive does) and counted in nonq_rejects;
+  // nonq_reject_err = 1 also counts them as protocol errors (the HBA must not send them).
+  bit nonq_reject_err = 1'b1;
+  // PIO data out and ATAPI
+  int unsigned multi_sectors = 4;  // DRQ block of WRITE MULTIPLE (SET MULTIPLE MODE)
+  int unsigned atapi_block_bytes = 2048;  // logical block of the ATAPI READ(10)
 
   // -----------------------------------------------------------------------------------------------
   // Counters and records (read by tests)
@@ -111,6 +145,28 @@ module fa_drive_model
   /* verilator lint_on UNUSEDSIGNAL */
   dw_q_t rx_fis_log[$];  // every FIS answered with R_OKp, in order (tests may clear it)
   bit log_rx_fis = 1'b1;
+  // Non-data FISes the host answered with R_OKp, in order (tests may clear it): what the
+  // reference model predicts the received-FIS region and the registers from.
+  dw_q_t tx_fis_log[$];
+  // Command and queued-command records: commands received in order (the tag of a queued one,
+  // NCQ_TAGS for a non-queued one), DMA Setup rounds, tags in completion order, SActive bits
+  // of each SDB, non-queued commands rejected.
+  typedef struct {
+    int unsigned tag;
+    int unsigned offset;    // bytes
+    int unsigned count;     // bytes
+    bit          write;
+    bit          auto_act;
+  } dsetup_rec_t;
+  dsetup_rec_t dsetup_log[$];
+  int unsigned rx_cmd_log[$];
+  int unsigned ncq_done_log[$];
+  bit [31:0] sdb_log[$];
+  int unsigned nonq_rejects = 0;
+  int unsigned ncq_peak = 0;  // most queued commands outstanding at once
+  int unsigned pio_out_blocks = 0;  // DRQ blocks received by PIO data-out commands
+  int unsigned atapi_cmds = 0;
+  bit [7:0] atapi_last_cdb[16];
 
   // -----------------------------------------------------------------------------------------------
   // Device state
@@ -127,6 +183,7 @@ module fa_drive_model
   bit [31:0] sdb_pending = '0;
   int unsigned ncq_arrival[$];
   bit ncq_err_state = 1'b0;
+  bit ncq_err_nq = 1'b0;  // the error was a rejected non-queued command
   ncq_entry_t ncq_err_entry;
   bit [4:0] ncq_err_tag = '0;
   bit [31:0] rng = 32'h6A09_E667 ^ SEED ^ (PORT << 12);
@@ -254,6 +311,7 @@ module fa_drive_model
       sent_dw = f.sent_dw;
       if (f.status == FR_OK) begin
         ok = 1'b1;
+        if (ty != FIS_DATA) tx_fis_log.push_back(fis);
         return;
       end
       tx_fail++;
@@ -341,6 +399,8 @@ module fa_drive_model
     sdb_pending = '0;
     ncq_arrival.delete();
     ncq_err_state = 1'b0;
+    ncq_sdb_waiting = 1'b0;
+    ncq_rel_waiting = 1'b0;
     abort_cmd = 1'b0;
     sig_pending = 1'b1;
   endfunction
@@ -396,9 +456,10 @@ module fa_drive_model
       ncq_queue(h);
       return;
     end
-    if (ncq_active != '0) begin
-      drv_err($sformatf("non-queued command %02h while queued commands are outstanding", h.command
-              ));
+    rx_cmd_log.push_back(NCQ_TAGS);
+    if (ncq_active != '0 || ncq_arrival.size() != 0) begin
+      nonq_reject(h);
+      return;
     end
     wait_slots(resp_delay);
     if (abort_cmd) return;
@@ -418,6 +479,13 @@ module fa_drive_model
       ATA_WRITE_DMA: write_dma({20'd0, h.device[3:0], h.lba[23:0]}, sectors, h.pmp);
       ATA_FLUSH_EXT, ATA_FLUSH, ATA_SET_FEATURES: send_d2h(ATA_STS_GOOD, 8'h00, 1'b1, h.pmp);
       ATA_READ_LOG_EXT: read_log(h);
+      ATA_WRITE_SECTORS, ATA_WRITE_SECTORS_EXT: pio_out(h, 1);
+      ATA_WRITE_MULTIPLE, ATA_WRITE_MULTIPLE_EXT: pio_out(h, multi_sectors);
+      ATA_SET_MULTIPLE: begin
+        multi_sectors = (h.count[7:0] == 0) ? 1 : int'(h.count[7:0]);
+        send_d2h(ATA_STS_GOOD, 8'h00, 1'b1, h.pmp);
+      end
+      ATA_PACKET: atapi_packet(h);
       default: send_d2h(ATA_STS_GOOD | ATA_STS_ERR, ATA_ERR_ABRT, 1'b1, h.pmp);
     endcase
   endtask
@@ -557,13 +625,15 @@ module fa_drive_model
     end
   endfunction
 
-  function automatic dw_q_t words_to_dw(bit [15:0] w[256]);
+  // Words to dwords with the checksum in byte 511; ident_sig: byte 510 holds the IDENTIFY
+  // data's signature A5h (0 for a log page).
+  function automatic dw_q_t words_to_dw(bit [15:0] w[256], bit ident_sig = 1'b1);
     dw_q_t d;
     bit [7:0] sum;
     sum = 8'h00;
-    w[255][7:0] = 8'hA5;
+    w[255][7:0] = ident_sig ? 8'hA5 : 8'h00;
     for (int unsigned i = 0; i < 255; i++) sum += w[i][7:0] + w[i][15:8];
-    sum += 8'hA5;
+    sum += w[255][7:0];
     w[255][15:8] = -sum;
     for (int unsigned i = 0; i < 128; i++) d.push_back({w[2*i+1], w[2*i]});
     return d;
@@ -595,7 +665,7 @@ module fa_drive_model
     w[66]  = 16'd120;
     w[67]  = 16'd120;
     w[68]  = 16'd120;
-    w[75]  = 16'(NCQ_TAGS - 1);  // queue depth 32
+    w[75]  = 16'(ncq_max_tags - 1);  // queue depth
     w[76]  = 16'h010E;  // NCQ, Gen1, Gen2, Gen3
     w[80]  = 16'h01F0;
     w[83]  = 16'h7400;  // 48-bit address, FLUSH CACHE (EXT)
@@ -618,7 +688,7 @@ module fa_drive_model
       return;
     end
     foreach (w[i]) w[i] = 16'h0000;
-    if (ncq_err_state) begin
+    if (ncq_err_state && !ncq_err_nq) begin
       w[0] = {8'h00, 3'b000, ncq_err_tag};
       w[1] = {ncq_err_entry.fail_error, ncq_err_entry.fail_status};
       w[2] = ncq_err_entry.lba[15:0];
@@ -630,54 +700,111 @@ module fa_drive_model
       w[0] = 16'h0080;  // NQ: no queued-command error to report
     end
     ncq_err_state = 1'b0;
-    pio_in(words_to_dw(w), h.pmp);
+    ncq_err_nq = 1'b0;
+    pio_in(words_to_dw(w, 1'b0), h.pmp);
   endtask
 
   // -----------------------------------------------------------------------------------------------
-  // Queued commands (READ / WRITE FPDMA QUEUED)
+  // Queued commands (READ / WRITE FPDMA QUEUED; Serial ATA 3.x, First-party DMA queued command
+  // protocol): the tag is Count bits 7:3, the sector count is in Features. Each command is
+  // released at once by a D2H Register FIS (BSY = DRQ = 0); its data moves in DMA Setup rounds
+  // (buffer offset = bytes moved so far, transfer count = the round), rounds of different tags
+  // interleave in the order of ncq_order; completions leave in SDB FISes.
   // -----------------------------------------------------------------------------------------------
   task automatic ncq_queue(h2d_fis_t h);
     int unsigned tag;
     tag = int'(h.count[7:3]);
     ncq_cmds++;
+    rx_cmd_log.push_back(tag);
     if (ncq_err_state) begin
       drv_err("queued command before the NCQ error log was read");
     end
     if (ncq_active[tag]) begin
       drv_err($sformatf("queued command with tag %0d already outstanding", tag));
     end
+    if (tag >= ncq_max_tags) drv_err($sformatf("tag %0d above the queue depth", tag));
     ncq[tag].write = (h.command == ATA_WRITE_FPDMA);
     ncq[tag].lba = h.lba;
     ncq[tag].sectors = (h.features == 0) ? 65536 : int'(h.features);
     ncq[tag].done_dw = 0;
     ncq[tag].pmp = h.pmp;
-    ncq[tag].fail = err_next_cmd;
+    ncq[tag].fail = err_next_cmd || ncq_fail_tags[tag];
     ncq[tag].fail_status = err_status;
     ncq[tag].fail_error = err_error;
     err_next_cmd = 1'b0;
+    ncq_fail_tags[tag] = 1'b0;
     wait_slots(resp_delay);
     if (abort_cmd) return;
+    if (ncq_rel_hold) begin
+      ncq_rel_waiting = 1'b1;
+      while (ncq_rel_hold && !abort_cmd) tick();
+      ncq_rel_waiting = 1'b0;
+      if (abort_cmd) return;
+    end
     // Release: BSY and DRQ clear, the command stays outstanding in SActive.
     send_d2h(ATA_STS_DRDY | ATA_STS_DSC, 8'h00, ncq_release_irq, h.pmp);
     if (abort_cmd) return;
     ncq_active[tag] = 1'b1;
     ncq_arrival.push_back(tag);
+    if ($countones(ncq_active) > ncq_peak) ncq_peak = $countones(ncq_active);
   endtask
+
+  // Index in ncq_arrival of the next tag to serve. Elevator: the lowest LBA at or above the
+  // head position, else the lowest LBA (one sweep upwards, then back to the start).
+  longint unsigned ncq_head = 0;
 
   function automatic int unsigned ncq_pick();
     int unsigned n;
     int unsigned k;
+    longint unsigned best;
+    longint unsigned lo;
+    int unsigned k_lo;
     n = ncq_arrival.size();
+    k = 0;
     case (ncq_order)
       1: k = n - 1;
       2: begin
         rng = rng_next(rng);
         k   = rng % n;
       end
+      3: begin
+        best = '1;
+        lo = '1;
+        k_lo = 0;
+        k = n;
+        foreach (ncq_arrival[i]) begin
+          longint unsigned a;
+          a = 64'(ncq[ncq_arrival[i]].lba) + 64'(ncq[ncq_arrival[i]].done_dw / SECTOR_DW);
+          if (a >= ncq_head && a < best) begin
+            best = a;
+            k = i;
+          end
+          if (a < lo) begin
+            lo   = a;
+            k_lo = i;
+          end
+        end
+        if (k == n) k = k_lo;
+      end
       default: k = 0;
     endcase
-    // Interleaving keeps the current order rotating: the picked tag goes to the back.
     return k;
+  endfunction
+
+  // Payload dwords of the next DMA Setup round of a command with left_dw dwords to move.
+  function automatic int unsigned ncq_round_dw(int unsigned left_dw, int unsigned max_dw);
+    int unsigned r;
+    r = left_dw;
+    if (ncq_round_rand >= 4) begin
+      rng = rng_next(rng);
+      r   = 1 + rng % (ncq_round_rand / 4);
+    end else if (ncq_round_bytes >= 4) begin
+      r = ncq_round_bytes / 4;
+    end else if (ncq_interleave) begin
+      r = max_dw;
+    end
+    if (r > left_dw) r = left_dw;
+    return r;
   endfunction
 
   task automatic ncq_service();
@@ -687,11 +814,14 @@ module fa_drive_model
     int unsigned chunk;
     int unsigned max_dw;
     int unsigned got;
+    bit auto_act;
     bit ok;
+    dsetup_rec_t rec;
     if (ncq_gather > 0) begin
       wait_slots(ncq_gather);
       if (abort_cmd || cmd_q.size() > 0) return;
     end
+    if (ncq_arrival.size() == 0) return;
     k   = ncq_pick();
     tag = ncq_arrival[k];
     ncq_arrival.delete(k);
@@ -702,13 +832,13 @@ module fa_drive_model
     end
     max_dw = data_fis_bytes / 4;
     if (max_dw == 0 || max_dw > FIS_DATA_MAX_DW) max_dw = FIS_DATA_MAX_DW;
-    chunk = total - ncq[tag].done_dw;
-    if (ncq_interleave && chunk > max_dw) chunk = max_dw;
+    chunk = ncq_round_dw(total - ncq[tag].done_dw, max_dw);
+    auto_act = ncq[tag].write && ncq_auto_activate;
     send_status(build_dma_setup(
                 ncq[tag].pmp,
                 !ncq[tag].write,
-                1'b0,
-                ncq[tag].write && ncq_auto_activate,
+                ncq_dsetup_irq,
+                auto_act,
                 {
                   59'd0, 5'(tag)
                 },
@@ -720,8 +850,14 @@ module fa_drive_model
       ncq_fail(5'(tag), ATA_STS_DRDY | ATA_STS_ERR, ATA_ERR_ICRC | ATA_ERR_ABRT);
       return;
     end
+    rec.tag = tag;
+    rec.offset = ncq[tag].done_dw * 4;
+    rec.count = chunk * 4;
+    rec.write = ncq[tag].write;
+    rec.auto_act = auto_act;
+    dsetup_log.push_back(rec);
     if (ncq[tag].write) begin
-      receive_payload(ncq[tag].lba, ncq[tag].done_dw, chunk, ncq[tag].pmp, ncq_auto_activate, got);
+      receive_payload(ncq[tag].lba, ncq[tag].done_dw, chunk, ncq[tag].pmp, auto_act, got);
       if (abort_cmd) return;
       ok = (got == chunk);
     end else begin
@@ -733,6 +869,7 @@ module fa_drive_model
       return;
     end
     ncq[tag].done_dw += chunk;
+    ncq_head = 64'(ncq[tag].lba) + 64'(ncq[tag].done_dw / SECTOR_DW);
     if (ncq[tag].done_dw < total) begin
       ncq_arrival.push_back(tag);
       return;
@@ -740,29 +877,206 @@ module fa_drive_model
     ncq_active[tag]  = 1'b0;
     sdb_pending[tag] = 1'b1;
     ncq_done++;
+    ncq_done_log.push_back(tag);
     if ($countones(sdb_pending) >= ncq_sdb_batch || ncq_active == '0) begin
-      send_sdb(ATA_STS_DRDY | ATA_STS_DSC, 8'h00, sdb_pending, ncq[tag].pmp);
+      send_sdb(ATA_STS_DRDY | ATA_STS_DSC, 8'h00, sdb_pending, ncq[tag].pmp, ncq_sdb_irq);
       sdb_pending = '0;
     end
   endtask
 
-  task automatic send_sdb(bit [7:0] status, bit [7:0] error, bit [31:0] sactive, bit [3:0] pmp);
+  // Set Device Bits: SActive bits of the completed tags; N bit while ncq_sdb_notify_next.
+  task automatic send_sdb(bit [7:0] status, bit [7:0] error, bit [31:0] sactive, bit [3:0] pmp,
+                          bit irq);
+    bit n;
+    n = 1'b0;
+    if (ncq_sdb_notify_next > 0) begin
+      ncq_sdb_notify_next--;
+      n = 1'b1;
+    end
+    if (ncq_sdb_hold) begin
+      ncq_sdb_waiting = 1'b1;
+      while (ncq_sdb_hold && !abort_cmd) tick();
+      ncq_sdb_waiting = 1'b0;
+      if (abort_cmd) return;
+    end
     sdb_count++;
-    send_status(build_sdb(pmp, 1'b1, 1'b0, status, error, sactive));
+    sdb_log.push_back(sactive);
+    send_status(build_sdb(pmp, irq, n, status, error, sactive));
   endtask
 
   // Queued-command error: report the completions gathered so far with ERR set; every other
   // outstanding command is aborted until the host reads the NCQ error log.
   task automatic ncq_fail(bit [4:0] tag, bit [7:0] status, bit [7:0] error);
     ncq_err_state = 1'b1;
+    ncq_err_nq = 1'b0;
     ncq_err_tag = tag;
     ncq_err_entry = ncq[tag];
     ncq_err_entry.fail_status = status;
     ncq_err_entry.fail_error = error;
     ncq_active = '0;
     ncq_arrival.delete();
-    send_sdb(status, error, sdb_pending, ncq[tag].pmp);
+    send_sdb(status, error, sdb_pending, ncq[tag].pmp, 1'b1);
     sdb_pending = '0;
+  endtask
+
+  // A non-queued command while queued commands are outstanding: aborted with ERR and ABRT in a
+  // D2H Register FIS, and every queued command with it (the NCQ error log then reads NQ).
+  task automatic nonq_reject(h2d_fis_t h);
+    nonq_rejects++;
+    if (nonq_reject_err) begin
+      drv_err($sformatf("non-queued command %02h while queued commands are outstanding", h.command
+              ));
+    end
+    ncq_err_state = 1'b1;
+    ncq_err_nq = 1'b1;
+    ncq_active = '0;
+    ncq_arrival.delete();
+    sdb_pending = '0;
+    wait_slots(resp_delay);
+    if (abort_cmd) return;
+    send_d2h(ATA_STS_DRDY | ATA_STS_DSC | ATA_STS_ERR, ATA_ERR_ABRT, 1'b1, h.pmp, h.lba);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // PIO data out (WRITE SECTORS, WRITE MULTIPLE and their EXT forms; Serial ATA 3.x, PIO
+  // data-out protocol): per DRQ block of blk sectors a PIO Setup (D = 0; I = 1 except for the
+  // first block; status DRQ; E_Status BSY while the device takes the data), one host Data FIS
+  // of the block; after the last block a D2H Register FIS with the ending status and I = 1.
+  // -----------------------------------------------------------------------------------------------
+  task automatic pio_out(h2d_fis_t h, int unsigned blk);
+    bit ext;
+    int unsigned sectors;
+    bit [47:0] lba;
+    int unsigned done_s;
+    int unsigned n;
+    int unsigned got;
+    ext = (h.command == ATA_WRITE_SECTORS_EXT || h.command == ATA_WRITE_MULTIPLE_EXT);
+    if (ext) begin
+      sectors = (h.count == 0) ? 65536 : int'(h.count);
+      lba = h.lba;
+    end else begin
+      sectors = (h.count[7:0] == 0) ? 256 : int'(h.count[7:0]);
+      lba = {20'd0, h.device[3:0], h.lba[23:0]};
+    end
+    if (blk == 0 || blk > FIS_DATA_MAX_DW / SECTOR_DW) blk = FIS_DATA_MAX_DW / SECTOR_DW;
+    done_s = 0;
+    while (done_s < sectors) begin
+      n = sectors - done_s;
+      if (n > blk) n = blk;
+      send_status(build_pio_setup(
+                  h.pmp,
+                  1'b0,
+                  done_s != 0,
+                  ATA_STS_DRDY | ATA_STS_DSC | ATA_STS_DRQ,
+                  8'h00,
+                  ATA_STS_BSY | ATA_STS_DRDY | ATA_STS_DSC,
+                  16'(n * SECTOR_BYTES)
+                  ));
+      if (abort_cmd) return;
+      if (!last_tx_ok) begin
+        drv_err("PIO Setup FIS not accepted by the host");
+        return;
+      end
+      receive_payload(lba, done_s * SECTOR_DW, n * SECTOR_DW, h.pmp, 1'b1, got);
+      if (abort_cmd || got != n * SECTOR_DW) return;
+      pio_out_blocks++;
+      done_s += n;
+    end
+    send_d2h(ATA_STS_GOOD, 8'h00, 1'b1, h.pmp);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // ATAPI (signature EB14h): PACKET (A0h). The device asks for the command packet with a PIO
+  // Setup (D = 0, 12 bytes, E_Status BSY), takes it in one host Data FIS, then runs READ(10)
+  // (logical blocks of atapi_block_bytes from the media at block * atapi_block_bytes / 512):
+  // Features bit 0 = 1 (DMA): Data FISes; else PIO: per Data FIS a PIO Setup (D = 1, I = 1,
+  // at most the byte count limit of LBA mid/high, E_Status BSY). The status phase is a D2H
+  // Register FIS: status 0x50, I = 1, count (interrupt reason) 03h. Other packets end with
+  // ERR and ABRT.
+  // -----------------------------------------------------------------------------------------------
+  task automatic atapi_packet(h2d_fis_t h);
+    dw_q_t d;
+    int unsigned waited;
+    bit [31:0] blba;
+    int unsigned blocks;
+    int unsigned total_dw;
+    int unsigned pos;
+    int unsigned n;
+    int unsigned lim_dw;
+    bit [47:0] mlba;
+    bit ok;
+    atapi_cmds++;
+    send_status(build_pio_setup(
+                h.pmp,
+                1'b0,
+                1'b0,
+                ATA_STS_DRDY | ATA_STS_DSC | ATA_STS_DRQ,
+                8'h00,
+                ATA_STS_BSY | ATA_STS_DRDY | ATA_STS_DSC,
+                16'(ATAPI_CDB_BYTES)
+                ));
+    if (abort_cmd || !last_tx_ok) return;
+    waited = 0;
+    while (data_q.size() == 0 && !abort_cmd) begin
+      tick();
+      waited++;
+      if (waited > data_timeout) begin
+        drv_err("timeout waiting for the ATAPI command packet");
+        return;
+      end
+    end
+    if (abort_cmd) return;
+    d = data_q.pop_front();
+    if (d.size() != 1 + ATAPI_CDB_BYTES / 4) begin
+      drv_err($sformatf("ATAPI packet Data FIS of %0d dwords", d.size()));
+      return;
+    end
+    for (int unsigned k = 0; k < 16; k++) begin
+      bit [31:0] w;
+      w = (k < ATAPI_CDB_BYTES) ? d[1+k/4] : 32'h0;
+      atapi_last_cdb[k] = w[8*(k%4)+:8];
+    end
+    if (atapi_last_cdb[0] != SCSI_READ10 || atapi_block_bytes % SECTOR_BYTES != 0) begin
+      send_d2h(ATA_STS_GOOD | ATA_STS_ERR, ATA_ERR_ABRT, 1'b1, h.pmp, '0, 16'(ATAPI_IREASON_DONE));
+      return;
+    end
+    blba = {atapi_last_cdb[2], atapi_last_cdb[3], atapi_last_cdb[4], atapi_last_cdb[5]};
+    blocks = int'({atapi_last_cdb[7], atapi_last_cdb[8]});
+    mlba = 48'(64'(blba) * 64'(atapi_block_bytes / SECTOR_BYTES));
+    total_dw = blocks * atapi_block_bytes / 4;
+    if (h.features[0]) begin
+      send_payload(mlba, 0, total_dw, h.pmp, ok);
+      if (abort_cmd) return;
+    end else begin
+      lim_dw = int'(h.lba[23:8]) / 4;
+      if (lim_dw == 0 || lim_dw > FIS_DATA_MAX_DW) lim_dw = FIS_DATA_MAX_DW;
+      pos = 0;
+      ok  = 1'b1;
+      while (pos < total_dw && ok) begin
+        n = total_dw - pos;
+        if (n > lim_dw) n = lim_dw;
+        send_status(build_pio_setup(
+                    h.pmp,
+                    1'b1,
+                    1'b1,
+                    ATA_STS_DRDY | ATA_STS_DSC | ATA_STS_DRQ,
+                    8'h00,
+                    ATA_STS_BSY | ATA_STS_DRDY | ATA_STS_DSC,
+                    16'(n * 4)
+                    ));
+        if (abort_cmd) return;
+        ok = last_tx_ok;
+        if (ok) send_payload(mlba, pos, n, h.pmp, ok);
+        if (abort_cmd) return;
+        pos += n;
+      end
+    end
+    if (!ok) begin
+      send_d2h(ATA_STS_GOOD | ATA_STS_ERR, ATA_ERR_ICRC | ATA_ERR_ABRT, 1'b1, h.pmp, '0,
+               16'(ATAPI_IREASON_DONE));
+      return;
+    end
+    send_d2h(ATA_STS_GOOD, 8'h00, 1'b1, h.pmp, '0, 16'(ATAPI_IREASON_DONE));
   endtask
 
   /* verilator lint_on PROCASSINIT */

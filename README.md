@@ -97,6 +97,11 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
 
+- The queued-command, PIO data-out, ATAPI and unknown-FIS rows (`ncq_*`, `pio_out*`,
+  `atapi*`, `ufis*`, listed in doc/testplan.rst) and their drive-model, reference-model and
+  software-layer support were written but not yet run: their builds did not finish in the
+  session that added them, so their result is unknown.
+
 Features not yet built or not yet shown by a test:
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
