@@ -122,6 +122,10 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   them. `read_tput`: its reference is now the ideal host (doc/testplan.rst), not yet run
   against it. The arbiter change they motivated (DWRR replenish, doc/axi.rst) passes every
   `axi_arb_*` unit row.
+- The queued-command, PIO data-out, ATAPI and unknown-FIS rows (`ncq_*`, `pio_out*`,
+  `atapi*`, `ufis*`, listed in doc/testplan.rst) and their drive-model, reference-model and
+  software-layer support were written but not yet run: their builds did not finish in the
+  session that added them, so their result is unknown.
 
 Features not yet built or not yet shown by a test:
 - QoS class pick within a port under a deep low-class NCQ backlog (row `qos_class`,
