@@ -29,23 +29,26 @@ PxSERR and PxIS
 ---------------
 
 Every output mask is registered: an event in cycle *t* shows on ``serr_set_o`` /
-``is_set_o`` in cycle *t* + 1, one cycle wide. Events in one cycle are ORed.
+``is_set_o`` in cycle *t* + 1, one cycle wide. Events in one cycle are ORed. The table is
+the whole mapping: no other event sets a PxSERR bit or one of these PxIS bits.
 
 ========================= ======================================== ========================
 event                     PxSERR bits set                          PxIS bits set
 ========================= ======================================== ========================
 evt_i.diag_n              DIAG.N                                   PRCS
-evt_i.diag_i / w / b /    DIAG.I / W / B / D / C / H / S           --
-d / c / h / s
+evt_i.diag_w / b / c /    DIAG.W / B / C / H / S                   --
+h / s
 evt_i.diag_x              DIAG.X                                   PCS
 evt_i.cominit             DIAG.X                                   PCS
 evt_i.link_down           DIAG.N, ERR.C                            PRCS
+evt_i.comm_recovered      ERR.M                                    --
 err_evt_i.proto_err       ERR.P, DIAG.T                            IFS (fatal)
 err_evt_i.unknown_fis     DIAG.F                                   -- (UFS comes with the
                                                                    FIS's completion action)
 err_evt_i.rx_nondata_err  ERR.T                                    INFS
 err_evt_i.rx_data_err     ERR.T                                    IFS (fatal)
 err_evt_i.rx_overflow     ERR.T                                    IFS (fatal)
+err_evt_i.tx_retry        ERR.I                                    --
 err_evt_i.tx_r_err        ERR.T, DIAG.H                            IFS (fatal)
 err_evt_i.ovf             --                                       OFS (fatal)
 err_evt_i.hbd, dma_hbd_i  ERR.E                                    HBDS (fatal)
@@ -64,6 +67,81 @@ PCS also rises for the COMINIT of a normal link start-up, as the AHCI specificat
 reflects PxSERR.DIAG.X) defines. A COMINIT while the link was up additionally stops the port
 (below). ``err_evt_i.dev_err`` with PxFBS.EN = 1 blocks only that device, which fa_fbs and
 fa_xport do (``dev_block``); fa_err does nothing for it. CPDS is not built.
+
+PxSERR bits and the events that set them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Serial ATA revision 3.x, section "SError register", and AHCI 1.3.1, section 3.3.12, define
+the bits; this block sets them on these events (the unit that detects the event in brackets).
+
+======== ====================================================================================
+bit      set by
+======== ====================================================================================
+ERR.I    a command FIS answered with R_ERRp is retransmitted (fa_xport, ``tx_retry``; the
+         transport's retry is the recovery action). If the last retry fails too, ERR.T,
+         DIAG.H and IFS follow (``tx_r_err``).
+ERR.M    PhyRdy lost in READY and regained without a COMRESET in between (fa_oob,
+         ``comm_recovered``, in the cycle PhyRdy rises again; ERR.C and DIAG.N were set at
+         the loss).
+ERR.T    a received frame with a bad end status (CRC, code error or receive FIFO overflow),
+         data or non-data, and a transmitted frame whose final answer is R_ERRp.
+ERR.C    PhyRdy lost while the link was up (``link_down``).
+ERR.P    a transport protocol error: a FIS the port's state does not allow (fa_xport).
+ERR.E    SLVERR or DECERR on any memory access of the port (HBDS and HBFS causes).
+DIAG.N   every change of PhyRdy (both edges; fa_oob) and a link loss.
+DIAG.I   never set: the PHY interface has no internal-error status, and the block has no
+         elasticity buffer of its own (the PHY delivers receive data in the link clock).
+DIAG.W   a COMWAKE received (fa_oob), also during a normal start-up.
+DIAG.B   a received dword flagged ``rx_code_err`` (fa_link).
+DIAG.D   never set: the PHY interface reports 8b/10b decode and disparity errors on the one
+         ``rx_code_err`` flag, which the block reports as DIAG.B.
+DIAG.C   a received frame with a CRC error (fa_link).
+DIAG.H   R_ERRp sent for a received frame or received for a transmitted one (fa_link), and a
+         transmitted frame whose final answer is R_ERRp (fa_xport).
+DIAG.S   a link sequence error: a receive FIFO underflow in the link, or EOFp outside a frame
+         (fa_link, doc/link.rst).
+DIAG.T   a transport protocol error (with ERR.P).
+DIAG.F   a FIS of unknown type received (fa_xport; PxIS.UFS reads this bit).
+DIAG.X   a COMINIT received (fa_oob), in any state but OFFLINE, also in the listen mode of
+         staggered spin-up and at a normal start-up (PxIS.PCS reads this bit).
+======== ====================================================================================
+
+INFS against IFS: a CRC or code error on a non-data FIS (``rx_nondata_err``: the link
+answers R_ERRp, the FIS is dropped, the port goes on) sets ERR.T and PxIS.INFS only; the same
+error on a Data FIS (``rx_data_err``) sets ERR.T and PxIS.IFS and is fatal.
+
+Host bus errors by memory source
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+AHCI 1.3.1, sections 3.3.5 (PxIS.HBFS, PxIS.HBDS) and 6.1.2: a host bus error on a control
+structure or a received-FIS write is a host bus fatal error; on data it is a host bus data
+error. Both set ERR.E and are fatal (the port stops as below; PxCI and PxSACT keep their
+bits; software clears PxCMD.ST to recover).
+
+=============================== ============ ================================================
+access (unit)                   PxIS         what the port still does
+=============================== ============ ================================================
+command header read (fa_cmd)    HBFS         nothing is sent for the slot
+command FIS read (fa_cmd)       HBFS         nothing is sent for the slot
+PRD entry read (fa_dma)         HBFS         no data of the command is moved
+data read, memory to device     HBDS         the Data FIS in progress is ended (the
+(fa_dma)                                     transmit FIFO is flushed at the stop)
+data write, device to memory    HBDS         later bursts of the FIS are dropped
+(fa_dma)
+PRD byte-count write (fa_dma)   HBFS         the command does not complete
+received-FIS write (fa_rfis)    HBFS         the FIS's completion action (PxCI/PxSACT
+                                             clears, PxIS.DHRS/PSS/DSS/SDBS) is not
+                                             applied; its register effects (PxTFD, PxSIG)
+                                             are, as doc/xport.rst states
+=============================== ============ ================================================
+
+A bit that reports a finished part of the command is not withdrawn by a later host bus
+error of the same command. In particular PxIS.DPS (AHCI 1.3.1, section 3.3.5: a PRD entry
+with the I bit set has transferred all of its data) is set when that entry's data writes have
+their OKAY responses, before the command's D2H Register FIS is written; a DECERR on that FIS
+write then adds HBFS but leaves DPS set. So a READ DMA EXT whose first PRD entry has the I
+bit and whose FIS-region write fails reads PxIS = HBFS | DPS | DHRS (0x20000021): DHRS
+because the D2H Register FIS's register effects are applied, as for the PRD-table error.
 
 Fatal errors
 ------------
@@ -165,6 +243,6 @@ Not built yet
 -------------
 
 * PxIS.CPDS (no cold presence detection), PxIS.IPMS (no port multiplier status check),
-  PxSERR.ERR.I and ERR.M (no recovered-error reporting).
+  PxSERR.DIAG.I and DIAG.D (see the bit table: the PHY interface carries no such status).
 * A link loss or a COMINIT while ST = 1 stops the port (HALT) whether or not commands are
   outstanding (fa_err does not see PxCI); software clears ST to restart the port.

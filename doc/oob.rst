@@ -33,7 +33,8 @@ oob_tx_charisk_o[3:0]  out ``FA_DATA_CHARISK`` with D10.2, ``FA_PRIM_CHARISK`` w
 phy_rdy_o              out level: Phy communication established (PhyRdy); the link owns the
                            line
 link_up_i              in  level from the link layer (reported as ``lsts_o.up``)
-lctl_i                 in  ``fa_link_ctl_t`` (PxSCTL.DET/SPD/IPM, ``reset_tgl``), synchronized
+lctl_i                 in  ``fa_link_ctl_t`` (PxSCTL.DET/SPD/IPM, PxCMD.SUD, ``reset_tgl``),
+                           synchronized
 lsts_o                 out ``fa_link_sts_t`` (registered)
 evt_o                  out ``fa_link_evt_t`` pulses (registered); OOB bits only, others 0
 ====================== === ==================================================================
@@ -52,7 +53,10 @@ state. ``rate_q`` is the rate on ``phy_rate_sel_o``; ``max_rate`` is Gen3 limite
 state        outputs                                      transitions
 ============ ============================================ =======================================
 RESET        (after rst_n only) line D10.2                next cycle: COMRESET
-OFFLINE      no bursts, line ALIGNp, DET = 4              DET != 4: COMRESET
+OFFLINE      no bursts, line ALIGNp, DET = 4              DET != 4: COMRESET (LISTEN while the
+                                                          listen condition holds)
+LISTEN       no bursts, line ALIGNp (staggered spin-up    leaves only through the overrides:
+             listen mode)                                 SUD rising edge or DET = 1: COMRESET
 COMRESET     ``phy_tx_comreset_o`` = 1, line D10.2        counter (``comreset_cycles``) expired
                                                           and DET != 1: AWAIT_COMINIT
 AWAIT_CI     line D10.2                                   COMINIT: COMWAKE; timeout
@@ -91,13 +95,40 @@ READY        ``phy_rdy_o`` = 1, ``oob_tx_en_o`` = 0       ``phy_ready_i`` low: `
 Overrides, checked before the table in every state, first match wins:
 
 1. ``lctl_i.det`` = 4: OFFLINE (from any state).
-2. ``lctl_i.reset_tgl`` differs from its value in the previous cycle, or ``lctl_i.det`` = 1
+2. Listen condition: ``sud`` = 0 and ``lctl_i.det`` = 0: LISTEN (from any state; a link that
+   was up goes down with ``diag_n``; software clears PxCMD.ST before it clears SUD). ``sud`` is ``lctl_i.sud`` when
+   ``CFG.staggered_spinup`` = 1 and constant 1 otherwise, so the shipped configurations never
+   listen.
+3. A rising edge of ``sud`` (0 in the previous cycle, 1 now), ``lctl_i.reset_tgl``
+   differs from its value in the previous cycle, or ``lctl_i.det`` = 1
    outside COMRESET: COMRESET (counter reloaded, rate back to max_rate). In COMRESET, DET = 1
    keeps the state; leaving needs DET != 1 and the counter expired, so COMRESET lasts at
-   least ``comreset_cycles`` and as long as DET = 1.
-3. A COMINIT in COMWAKE, AWAIT_CW, AWAIT_READY, AWAIT_ALIGN or SEND_ALIGN (the device
+   least ``comreset_cycles`` and as long as DET = 1. With ``sud`` = 0, DET = 1 still sends
+   COMRESET (an explicit request); when DET returns to 0 the listen condition takes the port
+   back to LISTEN. A ``reset_tgl`` change (GHC.HR) while the listen condition holds sends
+   nothing: after GHC.HR, PxCMD.SUD reads 0 again and the port listens.
+4. A COMINIT in COMWAKE, AWAIT_CW, AWAIT_READY, AWAIT_ALIGN or SEND_ALIGN (the device
    restarted): COMWAKE at max_rate. In COMRESET a COMINIT is ignored (the device answers the
    COMRESET after it ends).
+
+RESET goes to COMRESET, or to LISTEN when the listen condition holds in that cycle.
+
+Staggered spin-up (AHCI 1.3.1, sections 3.3.7 PxCMD.SUD and 10.10.1): with
+``CFG.staggered_spinup`` = 1, CAP.SSS reads 1, PxCMD.SUD is RW with reset 0, and every port
+starts in LISTEN: no COMRESET leaves the port until software sets PxCMD.SUD (or writes
+PxSCTL.DET = 1). In LISTEN a COMINIT from the device sets DIAG.X (PxIS.PCS) and PxSSTS.DET
+reads 1 from then on (until the next COMRESET or OFFLINE) or while ``phy_rx_signal_detect_i``
+is 1. Setting SUD starts one COMRESET and the normal sequence; clearing SUD with DET = 0
+sends nothing and returns to LISTEN. PxCMD.POD: cold presence detection is not offered
+(PxCMD.CPD = 0, CAP.SMPS = 0; the PHY interface has no device power control), so POD is
+read-only 1, as the AHCI specification requires without cold presence detection.
+
+Speed step-down: ``max_rate`` comes from PxSCTL.SPD (CAP.ISS = Gen3 when SPD = 0). When the
+PHY does not lock at ``rate_q`` within ``rate_timeout`` in AWAIT_READY (the PHY refuses the
+rate), the next COMRESET runs at one rate lower: Gen3, Gen2, Gen1, then back to
+``max_rate``. Every other timeout, a COMINIT while up, and every software reset request
+start again at ``max_rate``. A COMINIT during COMWAKE..SEND_ALIGN restarts COMWAKE at
+``max_rate``. PxSSTS.SPD reports the rate of READY.
 
 In OFFLINE the line carries ALIGNp: the PHY interface has no electrical-idle control yet
 (power-state pins come with the next release), and a continuous ALIGNp stream carries nothing
@@ -115,7 +146,8 @@ Status and events
 
 ``lsts_o`` (registered):
 
-* ``det``: 4 in OFFLINE; 3 in READY; else 1 with ``phy_rx_signal_detect_i``; else 0.
+* ``det``: 4 in OFFLINE; 3 in READY; else 1 with ``phy_rx_signal_detect_i`` or, in
+  LISTEN, after a COMINIT received there; else 0.
 * ``spd``: ``rate_q`` + 1 in READY, else 0. ``ipm``: 1 in READY, else 0.
 * ``present`` = ``phy_rx_signal_detect_i``; ``up`` = ``link_up_i`` (both registered).
 
@@ -127,6 +159,8 @@ Status and events
 * ``diag_w``: a COMWAKE was received (any state but OFFLINE).
 * ``diag_n``: ``phy_rdy_o`` changes (both edges).
 * ``link_down``: ``phy_ready_i`` fell in READY.
+* ``comm_recovered``: READY entered again after a ``link_down`` with no COMRESET, OFFLINE
+  or LISTEN in between (sets PxSERR.ERR.M).
 * Every other bit of ``fa_link_evt_t`` is 0 (the link layer drives them).
 
 Latency and timing

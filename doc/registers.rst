@@ -74,6 +74,7 @@ offset name         reset value
 0x0A8  URG_IDS      0x00000404 / 0x00000101 (vendor)
 0x0AC  CFG0         0x0000C208 / 0x00000882 (vendor, RO)
 0x0B0  CFG1         0x00BD2020 / 0x00990404 (vendor, RO)
+0x0B4  CCC_TICK     0x0007A120 / 0x0007A120 (vendor; ``CFG.cycles_per_ms``)
 ====== ============ =======================================================================
 
 CAP (0x000), HBA capabilities, RO
@@ -83,8 +84,8 @@ CAP (0x000), HBA capabilities, RO
   4:0     NP     NP - 1 (number of ports - 1)
   5       SXS    0: no external SATA
   6       EMS    0: no enclosure management
-  7       CCCS   0: **not yet built** (coalescing is built but reads as not supported until it
-                 is tested at the top level; CCC_CTL and CCC_PORTS work regardless, see below)
+  7       CCCS   0: **not yet shown at the top level** (coalescing is built but reads as not
+                 supported until top-level tests pass; CCC_CTL and CCC_PORTS work regardless)
   12:8    NCS    NS - 1 (command slots - 1)
   13      PSC    0: no partial state
   14      SSC    0: no slumber state
@@ -183,8 +184,19 @@ AXI_ATTR (0x0A4), vendor: AXI attributes, RW
 URG_IDS (0x0A8), vendor: AXI IDs reserved for urgent ports, RW
   Bits 4:0: read IDs reserved for urgent ports; reset ``max(CFG.max_rd_out / 8, 1)``
   (4 / 1). Bits 12:8: write IDs reserved for urgent ports; reset ``max(CFG.max_wr_out / 8,
-  1)`` (4 / 1). Any value 0..31 is stored; the arbiter defines how values at or above the
-  pool size act (doc/axi.rst).
+  1)`` (4 / 1). Both fields are WARL: a written value above the pool size less one is stored
+  as the pool size less one (``CFG.max_rd_out - 1`` for bits 4:0, ``CFG.max_wr_out - 1`` for
+  bits 12:8: 31 / 3), so at least one ID of each pool stays open to non-urgent ports. Smaller
+  values are stored as written; bytes without their strobe keep their field. Bits 7:5 and
+  31:13 read 0.
+
+CCC_TICK (0x0B4), vendor: coalescing millisecond prescaler, RW
+  Bits 23:0: core cycles per CCC_CTL.TV millisecond. Reset ``CFG.cycles_per_ms`` (500,000 at
+  the shipped 500 MHz core clock: 0x0007A120). WARL: a write of 0 stores 1. Bytes 0 to 2
+  written by their strobes; bits 31:24 read 0. Software (and a test) may shorten the
+  millisecond; a new value is used from the next millisecond tick on (the prescaler reloads
+  from this register at each tick and whenever the timer starts). GHC.HR restores the reset
+  value.
 
 CFG0 (0x0AC), vendor: build configuration, RO
   Bits 3:0 NP (number of ports, 8 / 2); bits 9:4 NS (32 / 8); bits 14:10 NC (16 / 2); bit 15
@@ -279,8 +291,10 @@ PxCMD (0x18): command and status
   0      ST     RW     start: the port processes the command list. Reset 0. Forced to 0 by
                        GHC.HR. Clearing it starts the port's stop sequence (doc/err.rst),
                        which ends with PxCI, PxSACT and CR cleared by hardware.
-  1      SUD    RO     1: spin-up device (CAP.SSS = 0)
-  2      POD    RO     1: power on device (no cold presence detection)
+  1      SUD    RO/RW  spin-up device. CAP.SSS = 0: RO 1. CAP.SSS = 1: RW, reset 0 (also after
+                       GHC.HR); a 0 to 1 write starts a COMRESET, with SUD = 0 and PxSCTL.DET
+                       = 0 the port is in listen mode (doc/oob.rst)
+  2      POD    RO     1: power on device (no cold presence detection is offered, CPD = 0)
   3      CLO    RW1    command list override: writing 1 sets it; it stays 1 until hardware
                        has applied the override (``hw2reg.cmd_clo_clr``). Reset 0.
   4      FRE    RW     FIS receive enable. Reset 0. Forced to 0 by GHC.HR.
@@ -445,13 +459,21 @@ Built as the AHCI specification, sections 3.1.5 and 11, describes, with these de
   reaches CC (CC != 0), IS bit INT is set and the count restarts at 0 (completions beyond CC
   in the same cycle are covered by this interrupt and discarded).
 * The timer starts at the first completion counted after the last coalescing interrupt (or
-  after EN was set), loaded with TV. It expires TV x ``CFG.cycles_per_ms`` core cycles after
-  it started; then IS bit INT is set and the count restarts at 0. TV = 0 never expires. Any
+  after EN was set), loaded with TV. It expires TV x CCC_TICK core cycles after it started
+  (CCC_TICK as it reads when the timer starts and at each tick); then IS bit INT is set and the count restarts at 0. TV = 0 never expires. Any
   coalescing interrupt (count or timeout) stops the timer; the next completion starts it
   again.
 * CC lowered below the current count takes effect at once: the next cycle compares the count
   with the new CC. TV changes take effect the next time the timer starts.
 * EN = 0 holds the count at 0 and stops the timer. IS bit INT is RW1C like the port bits.
+* The AHCI specification (section 3.1.5, TV) decrements its timer only while commands are
+  outstanding on the selected ports. This block runs it from the first unreported completion
+  instead: a completion is then reported at most TV milliseconds after it happened even when
+  it was the last outstanding command (under the specification's wording such a completion,
+  with the count below CC, would wait for the next command). With commands outstanding the
+  two agree as long as completions keep arriving.
+* Software changes CC and TV only while EN = 0, as the AHCI specification requires; a change
+  while EN = 1 acts as stated above.
 * Latency: IS bit INT is set at most 7 cycles after the ``hw2reg`` clear pulse of the
   completion that reaches CC.
 

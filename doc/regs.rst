@@ -133,8 +133,15 @@ Port bank (fa_regs_port)
 Global bank (fa_regs_glb)
 -------------------------
 
-* GHC.IE, CCC_CTL (EN, CC, TV), CCC_PORTS, BOHC, QOS_TICK, AXI_ATTR, URG_IDS are flops with
-  the next-state forms above; CAP, PI, VS, CAP2, CFG0 and CFG1 are constants of ``CFG``.
+* GHC.IE, CCC_CTL (EN, CC, TV), CCC_PORTS, BOHC, QOS_TICK, AXI_ATTR, URG_IDS, CCC_TICK are
+  flops with the next-state forms above; CAP, PI, VS, CAP2, CFG0 and CFG1 are constants of
+  ``CFG``.
+* URG_IDS clamp: each written field is compared with the pool size less one (a 5-bit
+  constant compare) and the smaller value is stored, so the clamp costs one compare and a mux
+  in the write cycle and the arbiter never sees a value that closes the pool to non-urgent
+  ports.
+* CCC_TICK: 24 bits, reset ``CFG.cycles_per_ms``; a written 0 is stored as 1
+  (``ccc_tick_o`` to fa_regs_ccc).
 * IS: ``is_d[p] = clr[p] ? 0 : is_q[p] | pend[p]`` for p < NP, bit NP from the coalescing
   event. ``irq_o`` is a flop of ``IE_d & |is_d``, so it always equals GHC.IE & ``|IS``.
 * HR state machine:
@@ -164,9 +171,10 @@ S1  per port: ``cpl[p]`` masked with EN and CCC_PORTS[p] (32 bits per port)
 S2  per port: popcount of each byte (four 4-bit counts)
 S3  per port: sum of the four byte counts (6 bits)
 S4  sum over the ports (9 bits, a balanced tree of small adders)
-S5  ``sum = count + S4``; ``count_evt = CC != 0 && sum >= CC``; the timer: a prescaler counts
-    core cycles to ``CFG.cycles_per_ms`` and decrements the millisecond counter, loaded with TV
-    at the first completion while stopped; ``timer_evt`` when it reaches 0 from 1.
+S5  ``sum = count + S4``; ``count_evt = CC != 0 && sum >= CC``; the timer: a prescaler down-counter
+    loaded with CCC_TICK - 1 (at the timer start and at each tick) counts core cycles; each
+    time it reaches 0 (a tick) the millisecond counter decrements; that counter is loaded with
+    TV at the first completion while stopped; ``timer_evt`` when it reaches 0 from 1.
     On an event the count and the timer restart; the event flop is set for that cycle.
     Otherwise the count takes ``sum``, saturated at 255: with CC = 0 it keeps counting, so
     that a CC written later at or below the count raises the event in the next cycle, and
@@ -181,7 +189,7 @@ stops it.
 
 The event sets IS bit INT one cycle later: a completion pulse at ``port_i`` in cycle *t* sets
 IS[INT] (and ``irq_o``) in cycle *t* + 7 when it reaches CC. The timer expires TV x
-``CFG.cycles_per_ms`` cycles after the first completion reached S5.
+CCC_TICK cycles after the first completion reached S5.
 
 Hazards and ordering
 --------------------
