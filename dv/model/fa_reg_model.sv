@@ -42,6 +42,7 @@ class fa_reg_model;
   localparam int unsigned G_URG_IDS = 'h0A8;
   localparam int unsigned G_CFG0 = 'h0AC;
   localparam int unsigned G_CFG1 = 'h0B0;
+  localparam int unsigned G_CCC_TICK = 'h0B4;
 
   localparam int unsigned P_CLB = 'h00;
   localparam int unsigned P_CLBU = 'h04;
@@ -189,6 +190,7 @@ class fa_reg_model;
   bit [15:0] qos_tick;
   bit [6:0] axi_attr;
   bit [31:0] urg_ids;
+  bit [23:0] ccc_tick;  // core cycles per CCC_CTL.TV millisecond
 
   port_t prt[MAXP];
   hw_t hw_q[MAXP];  // input flops: the hardware values of the current cycle
@@ -204,6 +206,11 @@ class fa_reg_model;
   int unsigned ccc_pipe[CCC_STAGES];
   int unsigned ccc_count;
   bit ccc_evt_q;
+  // Coalescing timer: running, milliseconds left, core cycles left in this millisecond.
+  bit ccc_tmr_on;
+  int unsigned ccc_tmr_ms;
+  int unsigned ccc_tmr_cyc;
+  int unsigned ms_cycles;  // reset value of CCC_TICK (CFG.cycles_per_ms)
 
   // Bookkeeping for tests.
   int unsigned hr_starts;
@@ -211,8 +218,9 @@ class fa_reg_model;
 
   function new(int unsigned n_ports, int unsigned n_slots, int unsigned n_ctx, int unsigned data_w,
                int unsigned rd_out, int unsigned wr_out, int unsigned rx_bytes,
-               int unsigned tx_bytes);
+               int unsigned tx_bytes, int unsigned ms_cyc = 500_000);
     np = n_ports;
+    ms_cycles = ms_cyc;
     ns = n_slots;
     nc = n_ctx;
     axi_data_w = data_w;
@@ -427,10 +435,14 @@ class fa_reg_model;
     qos_tick = 16'd64;
     axi_attr = 7'h03;
     urg_ids = urg_ids_reset();
+    ccc_tick = 24'(ms_cycles);
     for (int p = 0; p < MAXP; p++) port_reset_values(p);
     foreach (ccc_pipe[i]) ccc_pipe[i] = 0;
-    ccc_count = 0;
-    ccc_evt_q = 1'b0;
+    ccc_count   = 0;
+    ccc_evt_q   = 1'b0;
+    ccc_tmr_on  = 1'b0;
+    ccc_tmr_ms  = 0;
+    ccc_tmr_cyc = 0;
   endfunction
 
   // Power-on reset: registers, input flops and output flops.
@@ -463,6 +475,7 @@ class fa_reg_model;
       G_QOS_TICK: return 32'(qos_tick);
       G_AXI_ATTR: return 32'(axi_attr);
       G_URG_IDS: return urg_ids;
+      G_CCC_TICK: return 32'(ccc_tick);
       G_CFG0: return cfg0_value();
       G_CFG1: return cfg1_value();
       default: return '0;  // EM_LOC, EM_CTL, reserved
@@ -689,24 +702,59 @@ class fa_reg_model;
         end
         G_QOS_TICK: qos_tick = (qos_tick & ~wm[15:0]) | (data[15:0] & wm[15:0]);
         G_AXI_ATTR: axi_attr = (axi_attr & ~wm[6:0]) | (data[6:0] & wm[6:0]);
-        G_URG_IDS: urg_ids = (urg_ids & ~(wm & 32'h1F1F)) | (data & wm & 32'h1F1F);
+        G_URG_IDS: begin
+          // WARL: each field is clamped to its pool size less one (doc/registers.rst).
+          if (strb[0]) urg_ids[4:0] = 5'((data[4:0] > max_rd_out - 1) ? max_rd_out - 1 : data[4:0]);
+          if (strb[1]) begin
+            urg_ids[12:8] = 5'((data[12:8] > max_wr_out - 1) ? max_wr_out - 1 : data[12:8]);
+          end
+        end
+        G_CCC_TICK: begin
+          bit [23:0] t;
+          t = ccc_tick;
+          for (int b = 0; b < 3; b++) if (strb[b]) t[8*b+:8] = data[8*b+:8];
+          ccc_tick = (t == 0) ? 24'd1 : t;  // WARL: 0 stores 1
+        end
         default: ;
       endcase
     end
 
-    // Coalescing: the count compare sees the completions of CCC_STAGES edges ago.
+    // Coalescing: the count compare sees the completions of CCC_STAGES edges ago. The timer
+    // starts at the edge that counts the first completion after the last coalescing interrupt
+    // (or after EN was set), loaded with TV; it counts TV x CCC_TICK edges (the millisecond
+    // prescaler reloads from CCC_TICK at each tick and at the start); at expiry the coalescing
+    // interrupt is raised as for the count and the count restarts. Any coalescing interrupt
+    // stops it; TV = 0 never starts it (doc/registers.rst, "Command completion coalescing").
     begin
       int unsigned sum;
       bit evt;
+      bit tmr_evt;
       evt = 1'b0;
+      tmr_evt = 1'b0;
+      if (ccc_ctl_now[0] && ccc_tmr_on) begin
+        if (ccc_tmr_cyc > 1) ccc_tmr_cyc--;
+        else begin
+          ccc_tmr_cyc = ccc_tick;
+          if (ccc_tmr_ms > 1) ccc_tmr_ms--;
+          else tmr_evt = 1'b1;
+        end
+      end
       sum = ccc_count + ccc_pipe[CCC_STAGES-1];
+      if (ccc_ctl_now[0] && !ccc_tmr_on && !tmr_evt && ccc_pipe[CCC_STAGES-1] != 0 &&
+          ccc_ctl_now[31:16] != 0) begin
+        ccc_tmr_on  = 1'b1;
+        ccc_tmr_ms  = ccc_ctl_now[31:16];
+        ccc_tmr_cyc = ccc_tick;
+      end
       for (int i = CCC_STAGES - 1; i > 0; i--) ccc_pipe[i] = ccc_pipe[i-1];
       ccc_pipe[0] = ccc_ctl_now[0] ? cpl_now : 0;
       if (!ccc_ctl_now[0]) begin
-        ccc_count = 0;
-      end else if (ccc_ctl_now[15:8] != 0 && sum >= ccc_ctl_now[15:8]) begin
+        ccc_count  = 0;
+        ccc_tmr_on = 1'b0;
+      end else if ((ccc_ctl_now[15:8] != 0 && sum >= ccc_ctl_now[15:8]) || tmr_evt) begin
         evt = 1'b1;
         ccc_count = 0;
+        ccc_tmr_on = 1'b0;
       end else begin
         ccc_count = sum;
       end
@@ -886,7 +934,8 @@ class fa_reg_model;
         G_AXI_ATTR,
         G_URG_IDS,
         G_CFG0,
-        G_CFG1
+        G_CFG1,
+        G_CCC_TICK
     };
   endfunction
 
@@ -952,6 +1001,7 @@ class fa_reg_model;
         G_QOS_TICK: n = "QOS_TICK";
         G_AXI_ATTR: n = "AXI_ATTR";
         G_URG_IDS: n = "URG_IDS";
+        G_CCC_TICK: n = "CCC_TICK";
         G_CFG0: n = "CFG0";
         G_CFG1: n = "CFG1";
         default: n = $sformatf("reserved 0x%03h", ofs);

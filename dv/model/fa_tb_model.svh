@@ -356,6 +356,19 @@ class fa_tb_model;
     scatter(c, q);
   endfunction
 
+  // The first n bytes of c moved: a PRD entry with the I bit that lies wholly within them
+  // sets PxIS.DPS (AHCI 1.3.1, section 4.2.3.3, PRD DW3.I, and section 3.3.5), whatever
+  // happens to the command afterwards (a failed FIS-region write, an error after the entry).
+  function void predict_prd_irq(fa_tb_cmd c, int unsigned n);
+    int unsigned pos;
+    pos = 0;
+    foreach (c.prds[i]) begin
+      pos += c.prds[i].bytes;
+      if (pos > n) break;
+      if (c.prds[i].irq) exp_is[c.port] |= 32'(1) << FA_TB_PXIS_DPS;
+    end
+  endfunction
+
   // PxCMD.ST cleared and CR read 0: the stop sequence cleared every PxCI and PxSACT bit.
   function void predict_stop(int unsigned p);
     exp_ci[p] = 0;

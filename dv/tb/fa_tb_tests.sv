@@ -152,6 +152,21 @@ module fa_tb_tests
   `include "fa_test_errinj_all.svh"
   `include "fa_test_read_tput.svh"
   `include "fa_test_irq_latency.svh"
+  // error recovery, OOB and coalescing rows
+  `include "fa_test_err_comreset_busy.svh"
+  `include "fa_test_err_coll_hold.svh"
+  `include "fa_test_oob_lib.svh"
+  `include "fa_test_oob_stepdown.svh"
+  `include "fa_test_oob_offline.svh"
+  `include "fa_test_oob_cominit.svh"
+  `include "fa_test_oob_hotplug.svh"
+  `include "fa_test_oob_window.svh"
+  `include "fa_test_err_serr.svh"
+  `include "fa_test_ccc_lib.svh"
+  `include "fa_test_ccc_count.svh"
+  `include "fa_test_ccc_timeout.svh"
+  `include "fa_test_ccc_cc0.svh"
+  `include "fa_test_ccc_ports.svh"
 `ifdef FA_TB_REG_TESTS
   `include "fa_test_reg_all.svh"
 `endif

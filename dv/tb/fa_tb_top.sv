@@ -36,11 +36,10 @@ module fa_tb_top;
   localparam string CFG_NAME = "storage-server";
 `endif
 
-  // OOB times in link cycles, shortened for simulation and sized against the PHY model's
-  // defaults (COMINIT 64 cycles after COMRESET, COMWAKE 64 after COMWAKE, ALIGNp burst 256,
-  // phy_ready 64 cycles after a stable rate).
-  localparam int unsigned TB_COMRESET_CYCLES = 32;
-  localparam int unsigned TB_COMWAKE_CYCLES = 32;
+  // OOB timeouts in link cycles, shortened for simulation and sized against the PHY model's
+  // defaults (COMINIT 64 cycles after a COMRESET ends, COMWAKE 64 after COMWAKE, ALIGNp burst
+  // 256, phy_ready 64 cycles after a stable rate). COMRESET and COMWAKE keep the shipped
+  // lengths: the PHY model checks their bursts against the Serial ATA OOB windows.
   localparam int unsigned TB_OOB_TIMEOUT = 4000;
 
   // First PHY clock edge of port 0, out of phase with the core clock; port p is later by p
@@ -55,8 +54,6 @@ module fa_tb_top;
 `ifdef FA_TB_PORTS
     c.num_ports = `FA_TB_PORTS;
 `endif
-    c.comreset_cycles = TB_COMRESET_CYCLES;
-    c.comwake_cycles = TB_COMWAKE_CYCLES;
     c.cominit_timeout = TB_OOB_TIMEOUT;
     c.comwake_timeout = TB_OOB_TIMEOUT;
     c.rate_timeout = TB_OOB_TIMEOUT;

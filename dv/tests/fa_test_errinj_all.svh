@@ -7,3 +7,4 @@
 `include "fa_test_hold.svh"
 `include "fa_test_code_err.svh"
 `include "fa_test_collision.svh"
+`include "fa_test_err_prdbc.svh"

@@ -6,6 +6,13 @@
 localparam int unsigned EI_BLOCK_WAIT = 6_000;
 localparam int unsigned EI_SETTLE = 2_000;
 
+// AXI error response of a host bus error test: +hb_resp=N (2 SLVERR, 3 DECERR), else dflt.
+function automatic bit [1:0] hb_resp_arg(bit [1:0] dflt);
+  int unsigned v;
+  if ($value$plusargs("hb_resp=%d", v)) return 2'(v);
+  return dflt;
+endfunction
+
 // PxIS, PxSERR, PxCI, PxTFD, PxCMD.CR (cr_exp), the interrupt lines and the FIS region
 // against the model.
 task automatic ei_check_regs(int unsigned p, string when, bit cr_exp = 1'b1);

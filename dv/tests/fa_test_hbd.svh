@@ -12,21 +12,25 @@
 // Each time: no AXI transaction open after the drain, a second command stays in PxCI and is
 // not sent, recovery (1: the device reported status, BSY = DRQ = 0, no COMRESET; 2: the
 // device is still in its command, COMRESET), then a WRITE/READ pair completes.
-// Configuration: both; seed: any.
+// Configuration: both; seed: any. +hb_resp=3 answers DECERR instead of SLVERR (rows
+// hbd.decerr).
 localparam bit [1:0] HBD_SLVERR = 2'b10;
 
 task automatic test_hbd();
   fa_tb_cmd c;
   int unsigned p;
   int unsigned arrived;
+  bit [1:0] resp;
   fa_tb_top.set_watchdog(3_000_000);
+  resp = hb_resp_arg(HBD_SLVERR);
+  $display("[hbd] error response %0d", resp);
   p = NP - 1;
   sw_bring_up_all(1'b0);
   // 1. Read: the data writes into the second range get SLVERR.
   sw_alloc_reset(p);
   c = sw_new_cmd(p, 1, FA_TB_ATA_READ_DMA_EXT, 64'(11_000), 32);
   sw_layout(c, '{4096, 4096, 4096, 0}, 1);
-  fa_tb_top.u_mem.add_err_window(c.prds[1].addr, c.prds[1].bytes, HBD_SLVERR, 2);
+  fa_tb_top.u_mem.add_err_window(c.prds[1].addr, c.prds[1].bytes, resp, 2);
   ei_issue(c);
   ei_wait_is_all(p, (32'(1) << FA_TB_PXIS_HBDS) | (32'(1) << FA_TB_PXIS_DHRS), sw_cmd_timeout(
                  c.xfer_bytes));
@@ -52,7 +56,7 @@ task automatic test_hbd();
   sw_alloc_reset(p);
   c = sw_new_cmd(p, 2 % NS, FA_TB_ATA_WRITE_DMA_EXT, 64'(11_200), 32);
   sw_layout(c, '{4096, 4096, 4096, 0}, 2);
-  fa_tb_top.u_mem.add_err_window(c.prds[1].addr, c.prds[1].bytes, HBD_SLVERR, 1);
+  fa_tb_top.u_mem.add_err_window(c.prds[1].addr, c.prds[1].bytes, resp, 1);
   ei_issue(c);
   ei_wait_is_all(p, 32'(1) << FA_TB_PXIS_HBDS, sw_cmd_timeout(c.xfer_bytes));
   model.predict_serr(p, 32'(1) << FA_TB_PXIS_HBDS, 32'(1) << FA_TB_SERR_ERR_E);

@@ -11,8 +11,11 @@
 //    PxTFD 0x50; no byte of the PRD ranges written.
 // 4. FIS-region write in the window (READ DMA EXT): the data and PRDBC complete, the D2H
 //    Register FIS write fails: HBFS and DHRS, PxTFD 0x50, PxCI keeps the slot, the FIS region
-//    unchanged.
-// Configuration: both; seed: any.
+//    unchanged. The first PRD entry has the I bit and all its bytes moved before the FIS
+//    write, so PxIS.DPS is set as well (AHCI 1.3.1, section 4.2.3.3: the interrupt is for the
+//    entry's data block, not for the command).
+// Configuration: both; seed: any. +hb_resp=2 answers SLVERR instead of DECERR (rows
+// hbf.slverr).
 localparam bit [1:0] HBF_DECERR = 2'b11;
 
 // Common part after the error: checks, held command, recovery, a good pair.
@@ -32,7 +35,10 @@ task automatic test_hbf();
   int unsigned p;
   int unsigned cmds0;
   bit [31:0] v;
+  bit [1:0] resp;
   fa_tb_top.set_watchdog(3_000_000);
+  resp = hb_resp_arg(HBF_DECERR);
+  $display("[hbf] error response %0d", resp);
   p = NP - 1;
   sw_bring_up_all(1'b0);
   // 1. Command header.
@@ -40,7 +46,7 @@ task automatic test_hbf();
   c = sw_new_cmd(p, 2, FA_TB_ATA_READ_DMA_EXT, 64'(21_000), 8);
   sw_layout(c, '{0}, 0);
   fa_tb_top.u_mem.add_err_window(sw_clb(p) + longint'(c.slot) * FA_CMD_HDR_BYTES, FA_CMD_HDR_BYTES,
-                                 HBF_DECERR, 1);
+                                 resp, 1);
   cmds0 = fa_tb_top.drv_cmd_count[p];
   ei_issue(c);
   ei_wait_is_all(p, 32'(1) << FA_TB_PXIS_HBFS, 50_000);
@@ -53,7 +59,7 @@ task automatic test_hbf();
   sw_alloc_reset(p);
   c = sw_new_cmd(p, 3, FA_TB_ATA_WRITE_DMA_EXT, 64'(21_200), 8);
   sw_layout(c, '{0}, 1);
-  fa_tb_top.u_mem.add_err_window(c.ctba, 64, HBF_DECERR, 1);
+  fa_tb_top.u_mem.add_err_window(c.ctba, 64, resp, 1);
   cmds0 = fa_tb_top.drv_cmd_count[p];
   ei_issue(c);
   ei_wait_is_all(p, 32'(1) << FA_TB_PXIS_HBFS, 50_000);
@@ -64,8 +70,7 @@ task automatic test_hbf();
   sw_alloc_reset(p);
   c = sw_new_cmd(p, 6 % NS, FA_TB_ATA_READ_DMA_EXT, 64'(21_400), 16);
   sw_layout(c, '{2048, 2048, 0}, 2);
-  fa_tb_top.u_mem.add_err_window(c.ctba + FA_CT_PRDT_OFS, c.prds.size() * FA_PRD_BYTES, HBF_DECERR,
-                                 1);
+  fa_tb_top.u_mem.add_err_window(c.ctba + FA_CT_PRDT_OFS, c.prds.size() * FA_PRD_BYTES, resp, 1);
   ei_issue(c);
   ei_wait_is_all(p, (32'(1) << FA_TB_PXIS_HBFS) | (32'(1) << FA_TB_PXIS_DHRS), sw_cmd_timeout(
                  c.xfer_bytes));
@@ -76,12 +81,13 @@ task automatic test_hbf();
   sw_alloc_reset(p);
   c = sw_new_cmd(p, 7 % NS, FA_TB_ATA_READ_DMA_EXT, 64'(21_600), 16);
   sw_layout(c, '{3000, 0}, 3);
-  fa_tb_top.u_mem.add_err_window(sw_fb(p) + FA_TB_RFIS_D2H_OFS, 20, HBF_DECERR, 2);
+  fa_tb_top.u_mem.add_err_window(sw_fb(p) + FA_TB_RFIS_D2H_OFS, 20, resp, 2);
   ei_issue(c);
   ei_wait_is_all(p, (32'(1) << FA_TB_PXIS_HBFS) | (32'(1) << FA_TB_PXIS_DHRS), sw_cmd_timeout(
                  c.xfer_bytes));
   model.predict_serr(p, 32'(1) << FA_TB_PXIS_HBFS, 32'(1) << FA_TB_SERR_ERR_E);
   model.predict_read_prefix(c, c.xfer_bytes);
+  model.predict_prd_irq(c, c.xfer_bytes);
   model.predict_d2h_no_completion(p, FA_TB_ATA_STS_GOOD, 8'h00, 1'b1, '0, 1'b0);
   v = fa_tb_top.u_mem.bd_read32(sw_clb(p) + longint'(c.slot) * FA_CMD_HDR_BYTES + 4);
   void'(sb.cmp_reg("PRDBC of the read whose FIS write failed", c.xfer_bytes, v));

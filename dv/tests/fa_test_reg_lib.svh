@@ -33,7 +33,8 @@ function automatic void reg_model_new();
       CFG.max_rd_out,
       CFG.max_wr_out,
       CFG.rx_fifo_bytes,
-      CFG.tx_fifo_bytes
+      CFG.tx_fifo_bytes,
+      CFG.cycles_per_ms
   );
 endfunction
 

@@ -60,6 +60,7 @@ class fa_drive_link;
   int unsigned rerr_next = 0;  // answer R_ERRp to the next n good frames
   int unsigned rerr_rand = 0;  // chance to answer R_ERRp to a good frame, per mille
   bit quiet = 1'b0;  // protocol errors are counted and printed, but not raised with $error
+  int unsigned stray_eof_next = 0;  // send EOFp outside a frame in the next n idle slots
   string name = "drive";
 
   // ---------------------------------------------------------------------------------------------
@@ -709,7 +710,11 @@ class fa_drive_link;
     case (state)
       L_IDLE: begin
         idle_cnt++;
-        emit_prim(PRIM_SYNC, 1'b1, d, k);
+        if (stray_eof_next > 0) begin
+          // A link sequence error for the host (EOFp outside a frame).
+          stray_eof_next--;
+          emit_prim(PRIM_EOF, 1'b0, d, k);
+        end else emit_prim(PRIM_SYNC, 1'b1, d, k);
       end
       L_SEND_CHKRDY: begin
         cur_acct.rdy_wait++;

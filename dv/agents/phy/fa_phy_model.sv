@@ -1,19 +1,26 @@
 // PHY model of one SATA port: generates the port's phy_clk, carries dwords between the design's
-// parallel PHY pins and the drive model at the rate strobes, and plays the device side of
-// out-of-band signalling and speed negotiation.
+// parallel PHY pins and the drive model at the rate strobes, and plays the line and the device
+// side of out-of-band signalling and speed negotiation.
 //
 // Strobes: tx_ready and rx_valid pulse together every cycle (Gen3), every second cycle (Gen2) or
 // every fourth cycle (Gen1), as rate_sel selects. The design's dword is taken at the end of a
 // cycle with tx_ready=1; rx_data is valid in a cycle with rx_valid=1. Each direction has a
 // latency of link_delay dword slots. The drive sees the same slots on dev_strobe (it returns a
 // dword for every slot, taken one slot later).
-// OOB: tx_comreset high for at least comreset_min cycles, then low, resets the drive (dev_reset)
-// and, after cominit_delay cycles, pulses rx_cominit. tx_comwake high for at least comwake_min
-// cycles, then low, is answered after comwake_delay cycles by an rx_comwake pulse. The device
-// then sends its ALIGNp burst for align_cycles cycles; phy_ready rises once rate_sel has been at
-// or below max_rate and stable for phy_ready_delay cycles, and falls when rate_sel changes.
-// Knobs: drive present, no answer to COMRESET, unsolicited COMINIT (hot plug), phy_ready drop,
-// code-error injection on the receive path (rx_code_err, optionally corrupting the dword).
+// OOB (Serial ATA 3.x, "OOB signaling"): while tx_comreset or tx_comwake is high the line
+// carries 106.7 ns bursts with 320 ns (COMRESET) or 106.7 ns (COMWAKE) gaps; the device end
+// measures every gap against the detection windows, qualifies a signal after four burst/gap
+// pairs and acts on it when it ends; fewer than six bursts or a gap outside both windows is
+// rejected (an error unless oob_expect_reject). A COMRESET resets the drive (dev_reset) and is
+// answered by COMINIT cominit_delay cycles after it ends; the COMWAKE after COMINIT by the
+// device's COMWAKE; the host PHY pulses rx_cominit/rx_comwake at the fifth burst of the
+// device's signal. Then the device sends ALIGNp for align_cycles cycles; phy_ready rises once
+// rate_sel has been a rate the device accepts (at most max_rate, not in refuse_rates) and
+// stable for phy_ready_delay cycles, and falls when rate_sel changes.
+// Knobs: drive present (hot plug), no answer to COMRESET, unsolicited COMINIT, phy_ready drop,
+// refused rates, a rate limit the design must keep to, device OOB signals anywhere inside the
+// windows with varied delays (oob_random), a faulty host line (host_gap_pct), code-error
+// injection on the receive path (rx_code_err, optionally corrupting the dword).
 // Plusargs (read at time 0, before the first edge): +phy_offset_ps=N replaces CLK_OFFSET_PS
 // (above 100), +phy_skew_ps=N adds N * PORT to it (phase of each port's clock against the
 // core clock and the other ports).
@@ -66,10 +73,12 @@ module fa_phy_model
   typedef enum int {
     P_OFF,       // no drive attached
     P_IDLE,      // waiting for COMRESET
-    P_COMRESET,  // host sending COMRESET
+    P_COMRESET,  // a qualified host COMRESET in progress
     P_CI_WAIT,   // COMINIT answer delay
+    P_CI_SEND,   // device sending COMINIT
     P_AWAIT_CW,  // COMINIT sent, waiting for the host's COMWAKE
     P_CW_WAIT,   // COMWAKE answer delay
+    P_CW_SEND,   // device sending COMWAKE
     P_ALIGN,     // device ALIGNp burst
     P_NEG,       // waiting for a supported, stable rate_sel
     P_READY,     // phy_ready
@@ -89,8 +98,11 @@ module fa_phy_model
   bit no_answer = 1'b0;  // ignore COMRESET
   bit power_on_cominit = 1'b0;  // send COMINIT once after time 0 without a COMRESET
   int unsigned max_rate = 2;  // 0 Gen1, 1 Gen2, 2 Gen3
-  int unsigned comreset_min = 16;
-  int unsigned comwake_min = 16;
+  bit [2:0] refuse_rates = 3'b000;  // bit r: the device never locks at rate r
+  int unsigned rate_limit = 2;  // a rate_sel above it is an error (PxSCTL.SPD of the test)
+  bit oob_random = 1'b0;  // device OOB gaps, burst counts and delays anywhere in the windows
+  int unsigned host_gap_pct = 100;  // scales the gaps of the host's bursts on the line
+  bit oob_expect_reject = 1'b0;  // a rejected host OOB signal is counted, not an error
   int unsigned cominit_delay = 64;
   int unsigned comwake_delay = 64;
   int unsigned align_cycles = 256;
@@ -113,6 +125,10 @@ module fa_phy_model
   int unsigned cominit_count = 0;
   int unsigned ready_count = 0;
   int unsigned code_err_count = 0;
+  int unsigned oob_reject_count = 0;  // host OOB signals rejected by the device
+  int unsigned host_bursts_last = 0;  // bursts of the last host OOB signal that ended
+  int unsigned host_burst_count = 0;  // every host OOB burst on the line
+  bit [1:0] rate_log[$];  // rate_sel at each start of negotiation (end of the ALIGNp burst)
   longint unsigned cycle = 0;
 
   // Requests from tasks (counters: written only by the tasks, compared by the clocked process)
@@ -129,7 +145,7 @@ module fa_phy_model
     present = p;
   endtask
 
-  // Unsolicited COMINIT (hot plug while up, or a device that restarts).
+  // Unsolicited COMINIT (a device that restarts): the drive resets and sends COMINIT.
   task automatic send_cominit();
     req_cominit++;
   endtask
@@ -191,50 +207,295 @@ module fa_phy_model
   end
 
   // -----------------------------------------------------------------------------------------------
+  // OOB line timing (Serial ATA revision 3.x, "OOB signaling": OOB signal times and the gap
+  // detection windows). Times are kept in phy_clk cycles; CYC_PS converts them to ps.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned CYC_PS = 2 * CLK_HALF_PS + 1;
+  // Burst: 160 UI_OOB (106.7 ns nominal); gaps: 480 UI_OOB (320 ns) for COMRESET/COMINIT,
+  // 160 UI_OOB (106.7 ns) for COMWAKE.
+  localparam int unsigned OOB_BURST_CYC = 16;
+  localparam int unsigned OOB_CR_GAP_CYC = 48;
+  localparam int unsigned OOB_CW_GAP_CYC = 16;
+  // Receiver gap detection windows (exclusive limits) and the negation times.
+  localparam longint unsigned OOB_CW_MIN_PS = 35_000;
+  localparam longint unsigned OOB_CW_MAX_PS = 175_000;
+  localparam longint unsigned OOB_CR_MIN_PS = 175_000;
+  localparam longint unsigned OOB_CR_MAX_PS = 525_000;
+  // Bursts every transmitter sends at least; burst/gap pairs that qualify a signal.
+  localparam int unsigned OOB_MIN_BURSTS = 6;
+  localparam int unsigned OOB_QUAL_PAIRS = 4;
+  // Gap cycles the random device transmitter draws from: inside the detection windows.
+  localparam int unsigned OOB_CR_GAP_RND_MIN = 27;  // 180.0 ns
+  localparam int unsigned OOB_CR_GAP_RND_MAX = 78;  // 520.0 ns
+  localparam int unsigned OOB_CW_GAP_RND_MIN = 6;  // 40.0 ns
+  localparam int unsigned OOB_CW_GAP_RND_MAX = 26;  // 173.3 ns
+
+  typedef enum int {
+    OOB_NONE,
+    OOB_CR,  // COMRESET or COMINIT
+    OOB_CW  // COMWAKE
+  } oob_kind_e;
+
+  function automatic oob_kind_e oob_classify(longint unsigned gap_ps);
+    if (gap_ps > OOB_CW_MIN_PS && gap_ps < OOB_CW_MAX_PS) return OOB_CW;
+    if (gap_ps > OOB_CR_MIN_PS && gap_ps < OOB_CR_MAX_PS) return OOB_CR;
+    return OOB_NONE;
+  endfunction
+
+  function automatic string oob_name(oob_kind_e k);
+    return (k == OOB_CR) ? "COMRESET" : ((k == OOB_CW) ? "COMWAKE" : "OOB signal");
+  endfunction
+
+  bit [31:0] oob_rng = 32'h68E3_1DA4 ^ SEED ^ (PORT << 12);
+
+  function automatic int unsigned oob_pick(int unsigned lo, int unsigned hi);
+    oob_rng = rng_next(oob_rng);
+    return lo + (oob_rng % (hi - lo + 1));
+  endfunction
+
+  // Host transmitter: the PHY turns the block's levels into bursts. A burst starts when the
+  // level rises and after each gap while the level is still high; a started burst and the gap
+  // after it complete. host_gap_pct scales the gaps (a faulty line, for reject rows).
+  int unsigned ht_phase = 0;  // 0 idle, 1 burst, 2 gap
+  int unsigned ht_left = 0;
+  oob_kind_e   ht_kind = OOB_NONE;
+  bit          ht_line = 1'b0;
+
+  function automatic int unsigned ht_gap(oob_kind_e k);
+    int unsigned g;
+    g = (k == OOB_CR) ? OOB_CR_GAP_CYC : OOB_CW_GAP_CYC;
+    g = (g * host_gap_pct + 50) / 100;
+    return (g == 0) ? 1 : g;
+  endfunction
+
+  function automatic bit ht_level(oob_kind_e k);
+    return (k == OOB_CR) ? tx_comreset : tx_comwake;
+  endfunction
+
+  function automatic void host_tx_step();
+    case (ht_phase)
+      0: begin
+        if (tx_comreset || tx_comwake) begin
+          ht_kind  = tx_comreset ? OOB_CR : OOB_CW;
+          ht_phase = 1;
+          ht_left  = OOB_BURST_CYC;
+        end
+      end
+      1: begin
+        ht_left--;
+        if (ht_left == 0) begin
+          ht_phase = 2;
+          ht_left  = ht_gap(ht_kind);
+        end
+      end
+      default: begin
+        ht_left--;
+        if (ht_left == 0) begin
+          if (ht_level(ht_kind)) begin
+            ht_phase = 1;
+            ht_left  = OOB_BURST_CYC;
+          end else if (tx_comreset || tx_comwake) begin
+            ht_kind  = tx_comreset ? OOB_CR : OOB_CW;
+            ht_phase = 1;
+            ht_left  = OOB_BURST_CYC;
+          end else ht_phase = 0;
+        end
+      end
+    endcase
+    ht_line = (ht_phase == 1);
+  endfunction
+
+  // Device receiver of the host's signals: measures each gap between bursts, qualifies a
+  // signal after OOB_QUAL_PAIRS burst/gap pairs of one kind, and ends it when the line stays
+  // idle past the detection window (175 ns after a qualified COMWAKE, else 525 ns). A signal
+  // that never qualifies, or that held a gap outside both windows, is rejected (no answer)
+  // and counted; so is a qualified signal of fewer than OOB_MIN_BURSTS bursts. Rejections are
+  // errors unless oob_expect_reject is set.
+  bit              dr_prev = 1'b0;
+  longint unsigned dr_last_end = 0;
+  int unsigned     dr_bursts = 0;
+  int unsigned     dr_pairs = 0;
+  oob_kind_e       dr_kind = OOB_NONE;
+  bit              dr_bad = 1'b0;
+  longint unsigned dr_bad_gap_ps = 0;
+  oob_kind_e       dr_qual = OOB_NONE;  // kind qualified by the signal in progress (or none)
+
+  function automatic void oob_reject(string why);
+    oob_reject_count++;
+    if (oob_expect_reject) begin
+      if (!quiet) $display("[phy%0d] host OOB signal rejected: %s", PORT, why);
+    end else model_err($sformatf("host OOB signal out of the Serial ATA windows: %s", why));
+  endfunction
+
+  // Returns the kind of a signal that ended now (OOB_NONE: nothing ended or it was rejected).
+  function automatic oob_kind_e dev_rx_step();
+    oob_kind_e k;
+    oob_kind_e done;
+    longint unsigned idle_ps;
+    longint unsigned neg_ps;
+    done = OOB_NONE;
+    if (ht_line && !dr_prev) begin
+      if (dr_bursts > 0) begin
+        k = oob_classify((cycle - dr_last_end) * CYC_PS);
+        if (k != OOB_NONE && (dr_kind == OOB_NONE || dr_kind == k)) begin
+          dr_kind = k;
+          dr_pairs++;
+          if (dr_pairs >= OOB_QUAL_PAIRS) dr_qual = dr_kind;
+        end else if (!dr_bad) begin
+          dr_bad = 1'b1;
+          dr_bad_gap_ps = (cycle - dr_last_end) * CYC_PS;
+        end
+      end
+      dr_bursts++;
+      host_burst_count++;
+    end
+    if (!ht_line && dr_prev) dr_last_end = cycle;
+    if (!ht_line && dr_bursts > 0) begin
+      idle_ps = (cycle - dr_last_end) * CYC_PS;
+      neg_ps  = (dr_qual == OOB_CW) ? OOB_CW_MAX_PS : OOB_CR_MAX_PS;
+      if (idle_ps >= neg_ps) begin
+        host_bursts_last = dr_bursts;
+        if (dr_bad) begin
+          oob_reject(
+              $sformatf(
+              "%s of %0d bursts with a gap of %0d ps", oob_name(dr_kind), dr_bursts, dr_bad_gap_ps
+              ));
+        end else if (dr_qual == OOB_NONE) begin
+          oob_reject($sformatf("%0d bursts never qualified as COMRESET or COMWAKE", dr_bursts));
+        end else if (dr_bursts < OOB_MIN_BURSTS) begin
+          oob_reject($sformatf(
+                     "%s of %0d bursts (at least %0d)", oob_name(dr_qual), dr_bursts, OOB_MIN_BURSTS
+                     ));
+        end else done = dr_qual;
+        dr_bursts = 0;
+        dr_pairs = 0;
+        dr_kind = OOB_NONE;
+        dr_qual = OOB_NONE;
+        dr_bad = 1'b0;
+      end
+    end
+    dr_prev = ht_line;
+    return done;
+  endfunction
+
+  // Device transmitter (COMINIT or COMWAKE to the host) and the host PHY's detector, which
+  // pulses rx_cominit/rx_comwake when the fifth burst starts (four burst/gap pairs). With
+  // oob_random the device sends six to eight bursts with every gap drawn anywhere inside the
+  // detection window; otherwise six bursts at the nominal gaps.
+  int unsigned dt_phase = 0;  // 0 idle, 1 burst, 2 gap
+  int unsigned dt_left = 0;
+  int unsigned dt_burst = 0;
+  int unsigned dt_total = 0;
+  oob_kind_e   dt_kind = OOB_NONE;
+
+  function automatic void dev_tx_start(oob_kind_e k);
+    dt_kind  = k;
+    dt_phase = 1;
+    dt_left  = OOB_BURST_CYC;
+    dt_burst = 1;
+    dt_total = oob_random ? oob_pick(OOB_MIN_BURSTS, OOB_MIN_BURSTS + 2) : OOB_MIN_BURSTS;
+  endfunction
+
+  function automatic int unsigned dt_gap();
+    if (!oob_random) return (dt_kind == OOB_CR) ? OOB_CR_GAP_CYC : OOB_CW_GAP_CYC;
+    if (dt_kind == OOB_CR) return oob_pick(OOB_CR_GAP_RND_MIN, OOB_CR_GAP_RND_MAX);
+    return oob_pick(OOB_CW_GAP_RND_MIN, OOB_CW_GAP_RND_MAX);
+  endfunction
+
+  // One cycle of the device transmitter: returns 1 in the cycle the host detects the signal;
+  // dt_phase is 0 again once the last burst and one gap after it have passed.
+  function automatic bit dev_tx_step();
+    bit det;
+    det = 1'b0;
+    case (dt_phase)
+      1: begin
+        dt_left--;
+        if (dt_left == 0) begin
+          dt_phase = 2;
+          // After the last burst the line stays idle past the negation time.
+          dt_left  = (dt_burst >= dt_total) ? OOB_CR_GAP_RND_MAX + 2 : dt_gap();
+        end
+      end
+      2: begin
+        dt_left--;
+        if (dt_left == 0) begin
+          if (dt_burst >= dt_total) dt_phase = 0;
+          else begin
+            dt_phase = 1;
+            dt_left  = OOB_BURST_CYC;
+            dt_burst++;
+            if (dt_burst == OOB_QUAL_PAIRS + 1) det = 1'b1;
+          end
+        end
+      end
+      default: ;
+    endcase
+    return det;
+  endfunction
+
+  function automatic int unsigned vary(int unsigned n);
+    return oob_random ? oob_pick(0, 2 * n) : n;
+  endfunction
+
+  function automatic bit rate_refused(bit [1:0] r);
+    return int'(r) > int'(max_rate) || refuse_rates[r];
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
   // OOB and speed negotiation
   // -----------------------------------------------------------------------------------------------
   phy_state_e        st = P_IDLE;
   int unsigned       cnt = 0;
-  int unsigned       cr_len = 0;
-  int unsigned       cw_len = 0;
-  bit                cr_prev = 1'b0;
-  bit                cw_prev = 1'b0;
   bit          [1:0] rate_latched = 2'd0;
+  bit          [1:0] rate_prev = 2'd0;
   bit                first = 1'b1;
   int unsigned       ack_cominit = 0;
   int unsigned       ack_drop = 0;
   bit                ready_now;
+  bit                cw_early = 1'b0;  // host COMWAKE received while COMINIT was still sent
 
   // Combined OOB/negotiation process; outputs change with non-blocking assignments.
   always @(posedge phy_clk) begin
     bit pulse_cominit;
     bit pulse_comwake;
     bit pulse_reset;
+    oob_kind_e got;
     pulse_cominit = 1'b0;
     pulse_comwake = 1'b0;
     pulse_reset   = 1'b0;
     cycle++;
+    if (tx_comreset && tx_comwake) model_err("tx_comreset and tx_comwake high together");
+    if (rate_sel != rate_prev || first) begin
+      if (int'(rate_sel) > int'(rate_limit)) begin
+        model_err($sformatf("rate_sel %0d above the limit %0d", rate_sel, rate_limit));
+      end
+      rate_prev = rate_sel;
+    end
+    host_tx_step();
+    got = dev_rx_step();
     if (first) begin
       first = 1'b0;
       if (present && power_on_cominit) begin
         st = P_CI_WAIT;
-        cnt = cominit_delay;
+        cnt = vary(cominit_delay);
         pulse_reset = 1'b1;
       end
     end
-    if (!present) st = P_OFF;
-    else if (st == P_OFF) begin
+    if (!present) begin
+      st = P_OFF;
+      dt_phase = 0;
+    end else if (st == P_OFF) begin
       // Plugged in: the device powers up and sends COMINIT.
       st = P_CI_WAIT;
-      cnt = cominit_delay;
+      cnt = vary(cominit_delay);
       pulse_reset = 1'b1;
     end
     if (present && req_cominit != ack_cominit) begin
-      ack_cominit   = req_cominit;
-      pulse_reset   = 1'b1;
-      pulse_cominit = 1'b1;
-      cominit_count++;
-      st = P_AWAIT_CW;
+      ack_cominit = req_cominit;
+      pulse_reset = 1'b1;
+      st = P_CI_SEND;
+      dev_tx_start(OOB_CR);
+      cw_early = 1'b0;
     end
     if (present && req_drop != ack_drop) begin
       ack_drop = req_drop;
@@ -243,48 +504,59 @@ module fa_phy_model
         cnt = drop_len;
       end
     end
-    // COMRESET overrides everything while the drive is present.
-    if (present && tx_comreset) begin
-      if (!cr_prev) cr_len = 0;
-      cr_len++;
+    // A qualified COMRESET in progress holds the device in reset, whatever its state.
+    if (present && dr_qual == OOB_CR && st != P_COMRESET) begin
       st = P_COMRESET;
-    end else if (present && cr_prev && st == P_COMRESET) begin
+      dt_phase = 0;
+    end
+    if (present && got == OOB_CR) begin
       comreset_count++;
-      if (cr_len >= comreset_min && !no_answer) begin
+      if (!no_answer) begin
         pulse_reset = 1'b1;
         st = P_CI_WAIT;
-        cnt = cominit_delay;
-      end else begin
-        st = P_IDLE;
-      end
+        cnt = vary(cominit_delay);
+      end else st = P_IDLE;
     end
-    if (present && tx_comwake) begin
-      if (!cw_prev) cw_len = 0;
-      cw_len++;
-    end else if (present && cw_prev) begin
+    if (present && got == OOB_CW) begin
       comwake_count++;
-      if (st == P_AWAIT_CW && cw_len >= comwake_min) begin
+      if (st == P_AWAIT_CW) begin
         st  = P_CW_WAIT;
-        cnt = comwake_delay;
-      end
+        cnt = vary(comwake_delay);
+      end else if (st == P_CI_SEND) cw_early = 1'b1;
     end
-    cr_prev = tx_comreset;
-    cw_prev = tx_comwake;
     case (st)
       P_CI_WAIT: begin
         if (cnt > 0) cnt--;
         else begin
+          st = P_CI_SEND;
+          dev_tx_start(OOB_CR);
+          cw_early = 1'b0;
+        end
+      end
+      P_CI_SEND: begin
+        if (dev_tx_step()) begin
           pulse_cominit = 1'b1;
           cominit_count++;
-          st = P_AWAIT_CW;
+        end
+        if (dt_phase == 0) begin
+          if (cw_early) begin
+            st  = P_CW_WAIT;
+            cnt = vary(comwake_delay);
+          end else st = P_AWAIT_CW;
         end
       end
       P_CW_WAIT: begin
         if (cnt > 0) cnt--;
         else begin
-          pulse_comwake = 1'b1;
-          st = P_ALIGN;
-          cnt = align_cycles;
+          st = P_CW_SEND;
+          dev_tx_start(OOB_CW);
+        end
+      end
+      P_CW_SEND: begin
+        if (dev_tx_step()) pulse_comwake = 1'b1;
+        if (dt_phase == 0) begin
+          st  = P_ALIGN;
+          cnt = oob_random ? oob_pick(align_cycles / 2, 2 * align_cycles) : align_cycles;
         end
       end
       P_ALIGN: begin
@@ -293,10 +565,11 @@ module fa_phy_model
           st = P_NEG;
           cnt = phy_ready_delay;
           rate_latched = rate_sel;
+          rate_log.push_back(rate_sel);
         end
       end
       P_NEG: begin
-        if (rate_sel != rate_latched || int'(rate_sel) > int'(max_rate)) begin
+        if (rate_sel != rate_latched || rate_refused(rate_sel)) begin
           rate_latched = rate_sel;
           cnt = phy_ready_delay;
         end else if (cnt > 0) cnt--;

@@ -24,8 +24,8 @@ module fa_link_tb
   localparam int unsigned NDW = DW / 32;
   localparam int unsigned RXA_W = $clog2(fa_rx_fifo_entries(CFG)) + 1;
   localparam int unsigned TXA_W = $clog2(fa_tx_fifo_entries(CFG)) + 1;
-  localparam int unsigned COMRESET_CYCLES = 48;
-  localparam int unsigned COMWAKE_CYCLES = 32;
+  localparam int unsigned COMRESET_CYCLES = 480;  // eight bursts (Serial ATA: six or more)
+  localparam int unsigned COMWAKE_CYCLES = 240;
   localparam int unsigned OOB_TIMEOUT = 20000;
 
   // Behavioural testbench: processes update their own state in program order.

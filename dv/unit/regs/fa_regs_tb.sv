@@ -697,6 +697,8 @@ module fa_regs_tb
   `include "fa_regs_test_irq.svh"
   `include "fa_regs_test_ccc.svh"
   `include "fa_regs_test_random.svh"
+  `include "fa_regs_test_urg.svh"
+  `include "fa_regs_test_ccc_tmr.svh"
 
   function automatic string base_of(string s);
     for (int i = 0; i < s.len(); i++) begin
@@ -715,7 +717,8 @@ module fa_regs_tb
         CFG.max_rd_out,
         CFG.max_wr_out,
         CFG.rx_fifo_bytes,
-        CFG.tx_fifo_bytes
+        CFG.tx_fifo_bytes,
+        CFG.cycles_per_ms
     );
     model_ready = 1'b1;
     u_axil.set_seed(seed * 32'h0002_0005 + 11);
@@ -731,6 +734,8 @@ module fa_regs_tb
       "reg_unit_irq": test_irq();
       "reg_unit_ccc": test_ccc();
       "reg_unit_random": test_random();
+      "reg_unit_urg": test_urg();
+      "reg_unit_ccc_tmr": test_ccc_tmr();
       default: tb_finish("unknown test name");
     endcase
     quiesce();
