@@ -41,7 +41,7 @@ h / s
 evt_i.diag_x              DIAG.X                                   PCS
 evt_i.cominit             DIAG.X                                   PCS
 evt_i.link_down           DIAG.N, ERR.C                            PRCS
-evt_i.comm_recovered      ERR.M                                    --
+evt_i.recovered      ERR.M                                    --
 err_evt_i.proto_err       ERR.P, DIAG.T                            IFS (fatal)
 err_evt_i.unknown_fis     DIAG.F                                   -- (UFS comes with the
                                                                    FIS's completion action)
@@ -81,7 +81,7 @@ ERR.I    a command FIS answered with R_ERRp is retransmitted (fa_xport, ``tx_ret
          transport's retry is the recovery action). If the last retry fails too, ERR.T,
          DIAG.H and IFS follow (``tx_r_err``).
 ERR.M    PhyRdy lost in READY and regained without a COMRESET in between (fa_oob,
-         ``comm_recovered``, in the cycle PhyRdy rises again; ERR.C and DIAG.N were set at
+         ``recovered``, in the cycle PhyRdy rises again; ERR.C and DIAG.N were set at
          the loss).
 ERR.T    a received frame with a bad end status (CRC, code error or receive FIFO overflow),
          data or non-data, and a transmitted frame whose final answer is R_ERRp.

@@ -46,6 +46,10 @@ irq_port_o[NP]               out    level per port: GHC.IE and that port's enabl
 phy_clk[NP]                  in     port p's link clock from its PHY, 150 MHz
 phy_tx_o[NP]                 out    ``fa_phy_tx_t`` in phy_clk[p]
 phy_rx_i[NP]                 in     ``fa_phy_rx_t`` in phy_clk[p]
+cap_sss_i                    in     strap, HwInit of CAP.SSS (staggered spin-up supported):
+                                    tie to 0 or 1, or drive it stable from before ``rst_n``
+                                    is released until the next reset; synchronized inside
+                                    (two-flop cells in the core and each link domain)
 ============================ ====== ===========================================================
 
 Clocks and resets

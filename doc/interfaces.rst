@@ -270,13 +270,14 @@ fa_axi_arb (rtl/axi, one)
 fa_regs (rtl/regs, one)
   Parameters ``CFG``, ``type axil_req_t``, ``type axil_rsp_t``. ``axil_req_i``,
   ``axil_rsp_o``; ``glb_o``, ``glb_i``; ``port_o[NP]``, ``port_i[NP]``; ``irq_o``,
-  ``irq_port_o[NP]``.
+  ``irq_port_o[NP]``; ``cap_sss_i`` (CAP.SSS strap).
 
 fa_ahci_top (rtl/top)
   Parameters ``CFG``, ``type axil_req_t``, ``type axil_rsp_t``, ``type axi_req_t``,
   ``type axi_rsp_t``. ``clk``, ``rst_n``; ``s_axil_req_i``, ``s_axil_rsp_o``;
   ``m_axi_req_o``, ``m_axi_rsp_i``; ``irq_o``, ``irq_port_o[NP]``; per port ``phy_clk[NP]``,
-  ``phy_tx_o[NP]`` (``fa_phy_tx_t``), ``phy_rx_i[NP]`` (``fa_phy_rx_t``).
+  ``phy_tx_o[NP]`` (``fa_phy_tx_t``), ``phy_rx_i[NP]`` (``fa_phy_rx_t``); ``cap_sss_i``
+  (strap: CAP.SSS, doc/integration.rst).
 
 PHY pins
 --------

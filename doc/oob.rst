@@ -23,6 +23,7 @@ phy_rx_cominit_i       in  pulse: COMINIT detected
 phy_rx_comwake_i       in  pulse: COMWAKE detected
 phy_rx_signal_detect_i in  level: device attached and signalling
 phy_ready_i            in  level: PHY locked at ``phy_rate_sel_o``
+sss_i                  in  strap CAP.SSS, quasi-static (synchronized inside)
 phy_rx_data_i[31:0]    in  received dword (K character in byte 0)
 phy_rx_charisk_i[3:0]  in  K flags of the received dword
 phy_rx_valid_i         in  receive strobe
@@ -39,7 +40,7 @@ lsts_o                 out ``fa_link_sts_t`` (registered)
 evt_o                  out ``fa_link_evt_t`` pulses (registered); OOB bits only, others 0
 ====================== === ==================================================================
 
-No ports are added to the list of doc/interfaces.rst.
+Ports as doc/interfaces.rst lists them, with ``sss_i`` (the CAP.SSS strap).
 
 State machine
 -------------
@@ -97,8 +98,8 @@ Overrides, checked before the table in every state, first match wins:
 1. ``lctl_i.det`` = 4: OFFLINE (from any state).
 2. Listen condition: ``sud`` = 0 and ``lctl_i.det`` = 0: LISTEN (from any state; a link that
    was up goes down with ``diag_n``; software clears PxCMD.ST before it clears SUD). ``sud`` is ``lctl_i.sud`` when
-   ``CFG.staggered_spinup`` = 1 and constant 1 otherwise, so the shipped configurations never
-   listen.
+   the synchronized CAP.SSS strap (``sss_i``, through a two-flop cell) is 1 and constant 1
+   otherwise, so a block strapped without staggered spin-up never listens.
 3. A rising edge of ``sud`` (0 in the previous cycle, 1 now), ``lctl_i.reset_tgl``
    differs from its value in the previous cycle, or ``lctl_i.det`` = 1
    outside COMRESET: COMRESET (counter reloaded, rate back to max_rate). In COMRESET, DET = 1
@@ -111,10 +112,11 @@ Overrides, checked before the table in every state, first match wins:
    restarted): COMWAKE at max_rate. In COMRESET a COMINIT is ignored (the device answers the
    COMRESET after it ends).
 
-RESET goes to COMRESET, or to LISTEN when the listen condition holds in that cycle.
+RESET lasts four cycles after ``rst_n`` (the strap's synchronizer settles), then goes to
+COMRESET, or to LISTEN when the listen condition holds.
 
 Staggered spin-up (AHCI 1.3.1, sections 3.3.7 PxCMD.SUD and 10.10.1): with
-``CFG.staggered_spinup`` = 1, CAP.SSS reads 1, PxCMD.SUD is RW with reset 0, and every port
+the strap ``cap_sss_i`` = 1 (CAP.SSS is HwInit, doc/integration.rst), CAP.SSS reads 1, PxCMD.SUD is RW with reset 0, and every port
 starts in LISTEN: no COMRESET leaves the port until software sets PxCMD.SUD (or writes
 PxSCTL.DET = 1). In LISTEN a COMINIT from the device sets DIAG.X (PxIS.PCS) and PxSSTS.DET
 reads 1 from then on (until the next COMRESET or OFFLINE) or while ``phy_rx_signal_detect_i``
@@ -159,7 +161,7 @@ Status and events
 * ``diag_w``: a COMWAKE was received (any state but OFFLINE).
 * ``diag_n``: ``phy_rdy_o`` changes (both edges).
 * ``link_down``: ``phy_ready_i`` fell in READY.
-* ``comm_recovered``: READY entered again after a ``link_down`` with no COMRESET, OFFLINE
+* ``recovered``: READY entered again after a ``link_down`` with no COMRESET, OFFLINE
   or LISTEN in between (sets PxSERR.ERR.M).
 * Every other bit of ``fa_link_evt_t`` is 0 (the link layer drives them).
 

@@ -98,7 +98,9 @@ CAP (0x000), HBA capabilities, RO
   24      SCLO   1: command list override supported
   25      SAL    0: no activity LED
   26      SALP   0: no aggressive link power management
-  27      SSS    0: no staggered spin-up; every port starts a COMRESET out of reset
+  27      SSS    HwInit: the strap input ``cap_sss_i`` (doc/integration.rst). 0: every
+                 port starts a COMRESET out of reset; 1: ports listen until PxCMD.SUD is
+                 set (doc/oob.rst)
   28      SMPS   0: no mechanical presence switch
   29      SSNTF  0: **not yet built** (SNotification register)
   30      SNCQ   0: **not yet built** (native command queuing)

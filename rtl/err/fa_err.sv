@@ -4,7 +4,7 @@
 // rfis_hbf_i, dma_hbd_i, dma_hbf_i) to PxSERR and PxIS set masks and to fatal events; runs the stop
 // sequence (fa_err_stop) on a PxCMD.ST clear, a link loss or a COMINIT while running;
 // drives PxCMD.CR/FR, the fatal level, the PxCMD.CLO pulse to fa_xport and the link
-// controls (PxSCTL fields, reset toggle on GHC.HR).
+// controls (PxSCTL fields, PxCMD.SUD, reset toggle on GHC.HR).
 // Latency: event to serr_set_o/is_set_o/fatal_o one cycle; CLO seen to clo_o one cycle;
 // stop sequence steps one cycle each (see fa_err_stop).
 // Handshakes: arb_block_o/arb_blocked_i before flush_o; tx_flush_o pulse answered by
@@ -93,6 +93,8 @@ module fa_err
     serr_d[FA_SERR_ERR_T]  = err_evt_i.rx_nondata_err || err_evt_i.rx_data_err ||
         err_evt_i.rx_overflow || err_evt_i.tx_r_err;
     serr_d[FA_SERR_ERR_C] = evt_i.link_down;
+    serr_d[FA_SERR_ERR_I] = err_evt_i.tx_retry;
+    serr_d[FA_SERR_ERR_M] = evt_i.recovered;
     serr_d[FA_SERR_ERR_E] = hbd_any || hbf_any;
   end
 
@@ -179,6 +181,7 @@ module fa_err
       lctl_o.det       <= reg2hw_i.sctl_det;
       lctl_o.spd       <= reg2hw_i.sctl_spd;
       lctl_o.ipm       <= reg2hw_i.sctl_ipm;
+      lctl_o.sud       <= reg2hw_i.sud;
       lctl_o.reset_tgl <= lctl_o.reset_tgl ^ reg2hw_i.port_reset;
     end
   end

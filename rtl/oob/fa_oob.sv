@@ -5,7 +5,8 @@
 // COMWAKE, select the rate (highest allowed by PxSCTL.SPD, stepping down when the PHY does not
 // lock), send D10.2 until ALIGNp arrives, send ALIGNp until three non-ALIGN primitives arrive,
 // then hand the line to the link layer and raise phy_rdy_o. PxSCTL.DET = 4 takes the Phy
-// offline. Reports PxSSTS (lsts_o) and the OOB PxSERR.DIAG events (evt_o).
+// offline; with staggered spin-up, PxCMD.SUD = 0 keeps the port listening (no COMRESET).
+// Reports PxSSTS (lsts_o) and the OOB PxSERR events (evt_o).
 //
 // Latency: outputs are flops; PHY inputs are used in the cycle they arrive. Line changes
 // (D10.2 to ALIGNp, ALIGNp to the link) happen only after cycles with phy_tx_ready_i, so every
@@ -20,6 +21,7 @@ module fa_oob
 ) (
     input  logic                clk,                     // phy_clk of the port
     input  logic                rst_n,                   // synchronized to clk
+    input  logic                sss_i,                   // strap CAP.SSS (quasi-static)
     // PHY: OOB controls and status
     output logic                phy_tx_comreset_o,
     output logic                phy_tx_comwake_o,
@@ -67,6 +69,7 @@ module fa_oob
   localparam int unsigned TW = $clog2(T_MAX + 1);
   localparam logic [TW-1:0] T_COMRESET = TW'(CFG.comreset_cycles);
   localparam logic [TW-1:0] T_COMWAKE = TW'(CFG.comwake_cycles);
+  localparam logic [TW-1:0] T_STRAP = TW'(3);  // strap synchronizer latency plus one
   localparam logic [TW-1:0] T_CI_WAIT = TW'(CFG.cominit_timeout);
   localparam logic [TW-1:0] T_CW_WAIT = TW'(CFG.comwake_timeout);
   localparam logic [TW-1:0] T_RATE = TW'(CFG.rate_timeout);
@@ -89,7 +92,8 @@ module fa_oob
     ST_AWAIT_READY = 4'd6,  // waiting for the PHY to lock at rate_q
     ST_AWAIT_ALIGN = 4'd7,  // sending D10.2, waiting for ALIGNp
     ST_SEND_ALIGN  = 4'd8,  // sending ALIGNp, waiting for non-ALIGN primitives
-    ST_READY       = 4'd9   // PhyRdy: the link layer owns the line
+    ST_READY       = 4'd9,  // PhyRdy: the link layer owns the line
+    ST_LISTEN      = 4'd10  // staggered spin-up listen mode: PxCMD.SUD = 0
   } fa_oob_state_e;
 
   fa_oob_state_e          state_q;
@@ -115,6 +119,14 @@ module fa_oob
   logic                   reset_req;
   logic                   offline_req;
   logic                   restart_cw;
+  logic                   sss;  // strap CAP.SSS, synchronized
+  logic                   sud;  // PxCMD.SUD; constant 1 without staggered spin-up
+  logic                   sud_q;  // sud of the previous cycle
+  logic                   listen_req;
+  logic                   ci_seen_q;  // COMINIT received in LISTEN: device present
+  logic                   ci_seen_d;
+  logic                   lost_q;  // PhyRdy was lost in READY, no COMRESET since
+  logic                   lost_d;
   logic                   comreset_entry;
   logic                   phy_rdy_q;
   logic                   ready_lost;
@@ -130,6 +142,17 @@ module fa_oob
   assign unused_ipm = ^lctl_i.ipm;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The strap is stable from before reset release; RESET lasts until its synchronized copy
+  // is valid.
+  fa_sync_2ff #(
+      .WIDTH(1)
+  ) u_sss_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (sss_i),
+      .q_o  (sss)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Receive decode and requests
   // ---------------------------------------------------------------------------------------
@@ -141,7 +164,10 @@ module fa_oob
     rx_data = phy_rx_valid_i && (phy_rx_charisk_i == FA_DATA_CHARISK);
     expired = (timer_q == '0);
     offline_req = (lctl_i.det == FA_DET_OFFLINE);
-    reset_req = (lctl_i.reset_tgl != tgl_q) ||
+    sud = sss ? lctl_i.sud : 1'b1;
+    // Listen mode while SUD = 0, unless software asks for a COMRESET (DET = 1) or offline.
+    listen_req = !sud && (lctl_i.det != FA_SCTL_DET_COMRESET);
+    reset_req = (lctl_i.reset_tgl != tgl_q) || (sud && !sud_q) ||
         ((lctl_i.det == FA_SCTL_DET_COMRESET) && (state_q != ST_COMRESET));
     unique case (lctl_i.spd)
       SPD_GEN1: max_rate = FA_RATE_GEN1;
@@ -164,7 +190,10 @@ module fa_oob
     comreset_entry = 1'b0;
     unique case (state_q)
       ST_RESET: begin
-        comreset_entry = 1'b1;
+        // Wait for the synchronized strap, then COMRESET (or LISTEN, see the overrides).
+        if (expired) begin
+          comreset_entry = 1'b1;
+        end
       end
       ST_OFFLINE: begin
         if (!offline_req) begin
@@ -230,6 +259,9 @@ module fa_oob
           state_d = ST_READY;
         end
       end
+      ST_LISTEN: begin
+        // Left only through the overrides below (SUD set, DET = 1 or DET = 4).
+      end
       ST_READY: begin
         if (phy_rx_cominit_i) begin
           state_d = ST_COMWAKE;
@@ -267,6 +299,12 @@ module fa_oob
       state_d = ST_COMRESET;
       timer_d = T_COMRESET;
     end
+    if (listen_req) begin
+      comreset_entry = 1'b0;
+      state_d = ST_LISTEN;
+      timer_d = '0;
+      rate_d = max_rate;
+    end
     if (offline_req) begin
       comreset_entry = 1'b0;
       state_d = ST_OFFLINE;
@@ -274,7 +312,16 @@ module fa_oob
     end
   end
 
-  // Flags of the wait states.
+  // Flags of the wait states, the listen mode and the link loss.
+  always_comb begin
+    ci_seen_d = (state_q == ST_LISTEN) && (state_d == ST_LISTEN) && (ci_seen_q || phy_rx_cominit_i);
+    lost_d = lost_q || ready_lost;
+    if ((state_d == ST_COMRESET) || (state_d == ST_OFFLINE) || (state_d == ST_LISTEN) ||
+        (state_d == ST_READY)) begin
+      lost_d = 1'b0;
+    end
+  end
+
   always_comb begin
     cw_seen_d = (state_q == ST_COMWAKE) && (cw_seen_q || phy_rx_comwake_i);
     align_seen_d = (state_q == ST_AWAIT_ALIGN) && (state_d == ST_AWAIT_ALIGN) &&
@@ -299,13 +346,16 @@ module fa_oob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= ST_RESET;
-      timer_q      <= '0;
+      timer_q      <= T_STRAP;
       rate_q       <= FA_RATE_GEN3;
       tgl_q        <= 1'b0;
       cw_seen_q    <= 1'b0;
       align_seen_q <= 1'b0;
       prim_cnt_q   <= '0;
       sent_odd_q   <= 1'b0;
+      sud_q        <= 1'b1;
+      ci_seen_q    <= 1'b0;
+      lost_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       timer_q      <= timer_d;
@@ -315,6 +365,9 @@ module fa_oob
       align_seen_q <= align_seen_d;
       prim_cnt_q   <= prim_cnt_d;
       sent_odd_q   <= sent_odd_d;
+      sud_q        <= sud;
+      ci_seen_q    <= ci_seen_d;
+      lost_q       <= lost_d;
     end
   end
 
@@ -322,7 +375,8 @@ module fa_oob
   // Outputs (flops)
   // ---------------------------------------------------------------------------------------
   assign ready_lost = (state_q == ST_READY) && !phy_ready_i;
-  assign send_align = (state_d == ST_SEND_ALIGN) || (state_d == ST_OFFLINE);
+  assign send_align = (state_d == ST_SEND_ALIGN) || (state_d == ST_OFFLINE) ||
+      (state_d == ST_LISTEN);
 
   always_comb begin
     evt_d            = '0;
@@ -332,13 +386,16 @@ module fa_oob
     evt_d.diag_w     = phy_rx_comwake_i && (state_q != ST_OFFLINE);
     evt_d.diag_n     = (state_d == ST_READY) != phy_rdy_q;
     evt_d.link_down  = ready_lost;
+    // Communication regained after a loss without a COMRESET (the ready_lost of this
+    // cycle leaves READY, so the flag and the entry cannot belong to the same loss).
+    evt_d.recovered  = lost_q && (state_d == ST_READY) && (state_q != ST_READY);
 
     lsts_d           = '0;
     if (state_d == ST_OFFLINE) begin
       lsts_d.det = FA_DET_OFFLINE;
     end else if (state_d == ST_READY) begin
       lsts_d.det = FA_DET_ESTABLISHED;
-    end else if (phy_rx_signal_detect_i) begin
+    end else if (phy_rx_signal_detect_i || ci_seen_d) begin
       lsts_d.det = FA_DET_PRESENT;
     end else begin
       lsts_d.det = FA_DET_NONE;
@@ -410,6 +467,12 @@ module fa_oob
       (lsts_o.det == FA_DET_ESTABLISHED) ? ((lsts_o.spd >= SPD_GEN1) &&
       (lsts_o.spd <= SPD_OF_RATE + 4'(FA_RATE_GEN3)) && (lsts_o.ipm == IPM_ACTIVE)) :
       ((lsts_o.spd == SPD_NONE) && (lsts_o.ipm == IPM_NONE)));
+  // No COMRESET while listening; ERR.M only on a return to READY.
+  a_listen_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == ST_LISTEN) |-> !phy_tx_comreset_o && !phy_tx_comwake_o);
+  a_recovered_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_o.recovered |-> phy_rdy_o);
   a_rate_legal :
   assert property (@(posedge clk) disable iff (!rst_n) phy_rate_sel_o != RATE_ILLEGAL);
   a_evt_oob_only :

@@ -39,6 +39,7 @@ package fa_pkg;
   localparam int unsigned FA_DATA_FIS_MAX_BYTES = 8192;
   localparam int unsigned FA_PRD_DBC_W = 22;  // PRD byte count field (bytes - 1)
   localparam int unsigned FA_PRDTL_W = 16;
+  localparam int unsigned FA_CCC_TICK_W = 24;  // CCC_TICK: core cycles per millisecond
 
   // ---------------------------------------------------------------------------------------
   // Configuration
@@ -152,7 +153,7 @@ package fa_pkg;
     ok &= (cfg.axil_addr_w >= 12) && (cfg.axil_addr_w <= 32);
     ok &= fa_is_pow2(cfg.rx_fifo_bytes) && (cfg.rx_fifo_bytes >= 512);
     ok &= fa_is_pow2(cfg.tx_fifo_bytes) && (cfg.tx_fifo_bytes >= 512);
-    ok &= (cfg.cycles_per_ms >= 1);
+    ok &= (cfg.cycles_per_ms >= 1) && (cfg.cycles_per_ms < (1 << FA_CCC_TICK_W));
     ok &= (cfg.comreset_cycles >= 1) && (cfg.comwake_cycles >= 1);
     ok &= (cfg.cominit_timeout >= 1) && (cfg.comwake_timeout >= 1);
     ok &= (cfg.rate_timeout >= 1) && (cfg.align_timeout >= 1);
@@ -312,6 +313,7 @@ package fa_pkg;
   localparam logic [11:0] FA_REG_URG_IDS = 12'h0A8;  // IDs reserved for urgent ports
   localparam logic [11:0] FA_REG_CFG0 = 12'h0AC;  // build configuration read-back
   localparam logic [11:0] FA_REG_CFG1 = 12'h0B0;  // build configuration read-back
+  localparam logic [11:0] FA_REG_CCC_TICK = 12'h0B4;  // core cycles per coalescing millisecond
 
   localparam logic [11:0] FA_PORT_BASE = 12'h100;
   localparam int unsigned FA_PORT_STRIDE = 'h80;
@@ -651,6 +653,7 @@ package fa_pkg;
     logic link_reset;  // a COMRESET was sent: signature and PxTFD re-arm
     logic link_up;     // link came up (ALIGNs exchanged, SYNC seen)
     logic link_down;   // link was lost
+    logic recovered;   // PhyRdy regained after a loss without a COMRESET (ERR.M)
   } fa_link_evt_t;
 
   // Quasi-static link-domain status (fa_bus_sync to the core).
@@ -668,6 +671,7 @@ package fa_pkg;
     logic [3:0] spd;        // PxSCTL.SPD
     logic [3:0] ipm;        // PxSCTL.IPM
     logic       reset_tgl;  // toggles once per GHC.HR: the link performs a COMRESET
+    logic       sud;        // PxCMD.SUD (staggered spin-up: 0 = listen mode)
   } fa_link_ctl_t;
 
   // ---------------------------------------------------------------------------------------
@@ -812,6 +816,7 @@ package fa_pkg;
     logic       ovf;             // DMA overflow (OFS)
     logic       hbd;             // host bus data error (HBDS)
     logic       hbf;             // host bus fatal error on command/PRD/FIS access (HBFS)
+    logic       tx_retry;        // R_ERRp on a command FIS that is retransmitted (ERR.I)
   } fa_err_evt_t;
 
   // ---------------------------------------------------------------------------------------

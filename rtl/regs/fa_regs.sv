@@ -34,7 +34,9 @@ module fa_regs
     input  fa_port_hw2reg_t port_i    [NP],
     // Interrupt lines
     output logic            irq_o,
-    output logic            irq_port_o[NP]
+    output logic            irq_port_o[NP],
+    // Strap: staggered spin-up supported (CAP.SSS), quasi-static
+    input  logic            cap_sss_i
 );
 
   // Capabilities of features not yet built and tested: each reads 0 in CAP until then.
@@ -42,33 +44,47 @@ module fa_regs
   localparam bit CAP_SSNTF = 1'b0;  // SNotification register
   localparam bit CAP_SPM = 1'b0;  // port multiplier
   localparam bit CAP_FBSS = 1'b0;  // FIS-based switching (also gates PxFBS.EN, PxCMD.FBSCP)
+  localparam int unsigned TKW = FA_CCC_TICK_W;  // CCC_TICK width
   localparam bit CAP_CCCS = 1'b0;  // command completion coalescing (built, not yet tested)
 
   if (!fa_cfg_valid(CFG)) begin : g_cfg_check
     $error("fa_regs: invalid configuration");
   end
 
-  logic                wr_en;
-  logic                rd_en;
-  logic                glb_sel;
-  logic [NP-1:0]       port_sel;
-  logic [   5:0]       word;
-  logic [  31:0]       wdata;
-  logic [   3:0]       wstrb;
-  logic [  31:0]       glb_rdata;
-  logic [NP-1:0][31:0] port_rdata;
-  logic [NP-1:0]       pend;
-  logic [NP-1:0]       stopped;
-  logic [NP-1:0][31:0] cpl;
-  logic                ccc_evt;
-  logic                ghc_ie;
-  logic                hr;
-  logic                hr_start;
-  logic                hr_restore;
-  logic [NP-1:0]       ccc_on;
-  logic                ccc_en;
-  logic [   7:0]       ccc_cc;
-  logic [  15:0]       ccc_tv;
+  logic                 wr_en;
+  logic                 rd_en;
+  logic                 glb_sel;
+  logic [ NP-1:0]       port_sel;
+  logic [    5:0]       word;
+  logic [   31:0]       wdata;
+  logic [    3:0]       wstrb;
+  logic [   31:0]       glb_rdata;
+  logic [ NP-1:0][31:0] port_rdata;
+  logic [ NP-1:0]       pend;
+  logic [ NP-1:0]       stopped;
+  logic [ NP-1:0][31:0] cpl;
+  logic                 ccc_evt;
+  logic                 ghc_ie;
+  logic                 hr;
+  logic                 hr_start;
+  logic                 hr_restore;
+  logic [ NP-1:0]       ccc_on;
+  logic                 ccc_en;
+  logic [    7:0]       ccc_cc;
+  logic [   15:0]       ccc_tv;
+  logic [TKW-1:0]       ccc_tick;
+
+  // CAP.SSS strap, synchronized: it is stable from before reset release.
+  logic                 sss;
+
+  fa_sync_2ff #(
+      .WIDTH(1)
+  ) u_sss_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (cap_sss_i),
+      .q_o  (sss)
+  );
 
   fa_regs_axil #(
       .CFG       (CFG),
@@ -121,6 +137,8 @@ module fa_regs
       .ccc_en_o    (ccc_en),
       .ccc_cc_o    (ccc_cc),
       .ccc_tv_o    (ccc_tv),
+      .ccc_tick_o  (ccc_tick),
+      .sss_i       (sss),
       .irq_o       (irq_o)
   );
 
@@ -140,6 +158,7 @@ module fa_regs
         .rdata_o     (port_rdata[p]),
         .ghc_ie_i    (ghc_ie),
         .ccc_on_i    (ccc_on[p]),
+        .sss_i       (sss),
         .hr_start_i  (hr_start),
         .hr_restore_i(hr_restore),
         .reg2hw_o    (port_o[p]),
@@ -160,6 +179,7 @@ module fa_regs
       .on_i     (ccc_on),
       .cc_i     (ccc_cc),
       .tv_i     (ccc_tv),
+      .tick_i   (ccc_tick),
       .restore_i(hr_restore),
       .cpl_i    (cpl),
       .evt_o    (ccc_evt)

@@ -2,9 +2,10 @@
 //
 // Function: counts the command completions of the ports where coalescing is on (cpl_i masks,
 // one bit per completed command) and pulses evt_o, which sets IS bit CCC_CTL.INT, when the
-// count reaches CC (CC != 0) or when TV milliseconds (CFG.cycles_per_ms core cycles each)
-// have passed since the first completion after the last event (TV != 0). Every event restarts
-// the count at 0 and stops the timer. EN = 0 or GHC.HR restore clears everything. With CC = 0
+// count reaches CC (CC != 0) or when TV milliseconds
+// have passed since the first completion after the last event (TV != 0); a millisecond is
+// tick_i core cycles (CCC_TICK), counted by a prescaler. Every event restarts the count at 0
+// and stops the timer. EN = 0 or GHC.HR restore clears everything. With CC = 0
 // the count still accumulates (saturating at 255, which compares like any larger count), so
 // that a later CC at or below it raises the event at once. Events may come in successive
 // cycles (CC completions counted in each); IS[INT] is a level, so they merge there.
@@ -17,29 +18,29 @@ module fa_regs_ccc
   import fa_pkg::*;
 #(
     parameter fa_cfg_t CFG = FA_CFG_STORAGE_SERVER,
-    localparam int unsigned NP = CFG.num_ports
+    localparam int unsigned NP = CFG.num_ports,
+    localparam int unsigned TKW = FA_CCC_TICK_W  // CCC_TICK width
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                 clk,
+    input  logic                 rst_n,
     // Control (CCC_CTL, CCC_PORTS)
-    input  logic                en_i,       // CCC_CTL.EN
-    input  logic [NP-1:0]       on_i,       // EN & CCC_PORTS, per port
-    input  logic [   7:0]       cc_i,       // CCC_CTL.CC
-    input  logic [  15:0]       tv_i,       // CCC_CTL.TV
-    input  logic                restore_i,  // pulse: GHC.HR restore
+    input  logic                 en_i,       // CCC_CTL.EN
+    input  logic [ NP-1:0]       on_i,       // EN & CCC_PORTS, per port
+    input  logic [    7:0]       cc_i,       // CCC_CTL.CC
+    input  logic [   15:0]       tv_i,       // CCC_CTL.TV
+    input  logic [TKW-1:0]       tick_i,     // CCC_TICK: cycles per millisecond, >= 1
+    input  logic                 restore_i,  // pulse: GHC.HR restore
     // Completions of this cycle, per port
-    input  logic [NP-1:0][31:0] cpl_i,
+    input  logic [ NP-1:0][31:0] cpl_i,
     // Coalescing interrupt
-    output logic                evt_o       // pulse: set IS[INT]
+    output logic                 evt_o       // pulse: set IS[INT]
 );
 
   if (!fa_pkg::fa_cfg_valid(CFG)) begin : g_cfg_check
     $error("fa_regs_ccc: invalid configuration");
   end
 
-  localparam int unsigned CPM = CFG.cycles_per_ms;
-  localparam int unsigned PW = (CPM > 1) ? $clog2(CPM) : 1;  // prescaler width
-  localparam logic [PW-1:0] PRESC_LAST = PW'(CPM - 1);
+  localparam int unsigned PW = TKW;  // prescaler width
   localparam int unsigned MAXP = FA_MAX_PORTS;  // the port sum tree is built for 8
 
   logic [  NP-1:0][31:0]      s1_q;  // S1: completions of ports with coalescing on
@@ -65,8 +66,11 @@ module fa_regs_ccc
   logic                       evt;
   logic                       evt_q;
   logic                       clear;
+  logic [  PW-1:0]            presc_load;  // prescaler value at a start or a tick
 
   assign clear = restore_i || !en_i;
+  // tick_i is at least 1 (WARL in the register), so the load never wraps.
+  assign presc_load = tick_i - PW'(1);
 
   function automatic logic [3:0] popcount8(logic [7:0] v);
     logic [1:0] a0;
@@ -120,7 +124,7 @@ module fa_regs_ccc
   always_comb begin
     sum       = 9'(count_q) + s4_q;
     count_evt = (cc_i != 8'd0) && (sum >= 9'(cc_i));
-    tick      = run_q && (presc_q == PRESC_LAST);
+    tick      = run_q && (presc_q == '0);
     timer_evt = tick && (ms_q == 16'd1);
     evt       = count_evt || timer_evt;
   end
@@ -133,15 +137,15 @@ module fa_regs_ccc
     ms_d    = ms_q;
     if (run_q) begin
       if (tick) begin
-        presc_d = '0;
+        presc_d = presc_load;
         if (ms_q != 16'd0) ms_d = ms_q - 16'd1;
       end else begin
-        presc_d = presc_q + PW'(1);
+        presc_d = presc_q - PW'(1);
       end
     end else if (s4_q != 9'd0) begin
       // First completion since the last event: start the timer.
       run_d   = 1'b1;
-      presc_d = '0;
+      presc_d = presc_load;
       ms_d    = tv_i;
     end
     if (evt) begin
@@ -188,9 +192,11 @@ module fa_regs_ccc
   // After an event the count restarts at 0 and the timer is stopped.
   a_evt_restart :
   assert property (@(posedge clk) disable iff (!rst_n) evt_q |-> (count_q == '0) && !run_q);
-  // The prescaler never passes its last value.
-  a_presc_range :
-  assert property (@(posedge clk) disable iff (!rst_n) presc_q <= PRESC_LAST);
+  // A millisecond tick reloads the prescaler from CCC_TICK.
+  a_presc_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) tick && !evt && !clear |=> presc_q == $past(
+      presc_load
+  ));
   // Nothing is counted while coalescing is off.
   a_off_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !en_i |=> (count_q == '0) && !run_q);

@@ -1,4 +1,4 @@
-// Global register bank: CAP..BOHC, the vendor registers 0xA0-0xB0, IS, the GHC.HR sequence
+// Global register bank: CAP..BOHC, the vendor registers 0xA0-0xB4, IS, the GHC.HR sequence
 // and the global interrupt line.
 //
 // Function: applies software writes in the ACC cycle; sets IS bit p in every cycle in which
@@ -20,36 +20,39 @@ module fa_regs_glb
     parameter bit CAP_SPM = 1'b0,
     parameter bit CAP_FBSS = 1'b0,
     parameter bit CAP_CCCS = 1'b0,
-    localparam int unsigned NP = CFG.num_ports
+    localparam int unsigned NP = CFG.num_ports,
+    localparam int unsigned TKW = FA_CCC_TICK_W  // CCC_TICK width
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                     clk,
+    input  logic                     rst_n,
     // Register access (ACC cycle)
-    input  logic                    wr_en_i,
-    input  logic                    rd_en_i,
-    input  logic                    sel_i,
-    input  logic           [   5:0] word_i,
-    input  logic           [  31:0] wdata_i,
-    input  logic           [   3:0] wstrb_i,
-    output logic           [  31:0] rdata_o,       // registered on rd_en_i; 0 when not selected
+    input  logic                     wr_en_i,
+    input  logic                     rd_en_i,
+    input  logic                     sel_i,
+    input  logic           [    5:0] word_i,
+    input  logic           [   31:0] wdata_i,
+    input  logic           [    3:0] wstrb_i,
+    output logic           [   31:0] rdata_o,       // registered on rd_en_i; 0 when not selected
     // From the port banks and the coalescing logic
-    input  logic           [NP-1:0] pend_i,        // port interrupt pending (sets IS bit p)
-    input  logic           [NP-1:0] stopped_i,     // port CR = 0 and FR = 0
-    input  logic                    ccc_evt_i,     // pulse: set IS bit NP
+    input  logic           [ NP-1:0] pend_i,        // port interrupt pending (sets IS bit p)
+    input  logic           [ NP-1:0] stopped_i,     // port CR = 0 and FR = 0
+    input  logic                     ccc_evt_i,     // pulse: set IS bit NP
+    input  logic                     sss_i,         // strap CAP.SSS (synchronized)
     // Global hardware
-    input  fa_glb_hw2reg_t          glb_i,
-    output fa_glb_reg2hw_t          glb_o,
+    input  fa_glb_hw2reg_t           glb_i,
+    output fa_glb_reg2hw_t           glb_o,
     // To the port banks, the coalescing logic and the front end
-    output logic                    ghc_ie_o,
-    output logic                    hr_o,          // GHC.HR in progress
-    output logic                    hr_start_o,    // pulse: HR written
-    output logic                    hr_restore_o,  // pulse: restore every reset value
-    output logic           [NP-1:0] ccc_on_o,      // coalescing on per port (EN & CCC_PORTS)
-    output logic                    ccc_en_o,
-    output logic           [   7:0] ccc_cc_o,
-    output logic           [  15:0] ccc_tv_o,
+    output logic                     ghc_ie_o,
+    output logic                     hr_o,          // GHC.HR in progress
+    output logic                     hr_start_o,    // pulse: HR written
+    output logic                     hr_restore_o,  // pulse: restore every reset value
+    output logic           [ NP-1:0] ccc_on_o,      // coalescing on per port (EN & CCC_PORTS)
+    output logic                     ccc_en_o,
+    output logic           [    7:0] ccc_cc_o,
+    output logic           [   15:0] ccc_tv_o,
+    output logic           [TKW-1:0] ccc_tick_o,    // CCC_TICK
     // Global interrupt line
-    output logic                    irq_o
+    output logic                     irq_o
 );
 
   if (!fa_pkg::fa_cfg_valid(CFG)) begin : g_cfg_check
@@ -71,6 +74,7 @@ module fa_regs_glb
   localparam logic [5:0] W_URG_IDS = FA_REG_URG_IDS[7:2];
   localparam logic [5:0] W_CFG0 = FA_REG_CFG0[7:2];
   localparam logic [5:0] W_CFG1 = FA_REG_CFG1[7:2];
+  localparam logic [5:0] W_CCC_TICK = FA_REG_CCC_TICK[7:2];
 
   // Constant registers.
   localparam logic [31:0] CAP_VALUE = (32'(NP - 1) << FA_CAP_NP_LSB) |
@@ -97,6 +101,11 @@ module fa_regs_glb
   localparam logic [7:0] CC_RESET = 8'h01;
   localparam logic [15:0] TV_RESET = 16'h0001;
   localparam logic [4:0] CCC_INT = 5'(NP);  // IS bit of the coalescing interrupt
+  localparam logic [TKW-1:0] CCC_TICK_RESET = TKW'(CFG.cycles_per_ms);
+  localparam logic [TKW-1:0] CCC_TICK_MIN = TKW'(1);
+  // URG_IDS is WARL: at most the pool less one, so one ID stays open to non-urgent ports.
+  localparam logic [4:0] URG_RD_MAX = 5'(CFG.max_rd_out - 1);
+  localparam logic [4:0] URG_WR_MAX = 5'(CFG.max_wr_out - 1);
 
   localparam logic [3:0] SETTLE_CYCLES = 4'd15;  // HR: cycles before the idle check, minus 1
 
@@ -109,53 +118,57 @@ module fa_regs_glb
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic      [  31:0] wmask;
-  logic      [  31:0] wset;
-  logic               we_ghc;
-  logic               we_is;
-  logic               we_ccc_ctl;
-  logic               we_ccc_ports;
-  logic               we_bohc;
-  logic               we_qos_tick;
-  logic               we_axi_attr;
-  logic               we_urg_ids;
+  logic      [   31:0] wmask;
+  logic      [   31:0] wset;
+  logic                we_ghc;
+  logic                we_is;
+  logic                we_ccc_ctl;
+  logic                we_ccc_ports;
+  logic                we_bohc;
+  logic                we_qos_tick;
+  logic                we_axi_attr;
+  logic                we_urg_ids;
+  logic                we_ccc_tick;
 
-  logic               ie_q;
-  logic               ie_d;
-  logic      [  NP:0] is_q;
-  logic      [  NP:0] is_d;
-  logic               ccc_en_q;
-  logic               ccc_en_d;
-  logic      [   7:0] ccc_cc_q;
-  logic      [   7:0] ccc_cc_d;
-  logic      [  15:0] ccc_tv_q;
-  logic      [  15:0] ccc_tv_d;
-  logic      [NP-1:0] ccc_ports_q;
-  logic      [NP-1:0] ccc_ports_d;
-  logic      [   4:0] bohc_q;  // BB, OOC, SOOE, OOS, BOS
-  logic      [   4:0] bohc_d;
-  logic      [  15:0] qos_tick_q;
-  logic      [  15:0] qos_tick_d;
-  logic      [   3:0] axcache_q;
-  logic      [   3:0] axcache_d;
-  logic      [   2:0] axprot_q;
-  logic      [   2:0] axprot_d;
-  logic      [   4:0] urg_rd_q;
-  logic      [   4:0] urg_rd_d;
-  logic      [   4:0] urg_wr_q;
-  logic      [   4:0] urg_wr_d;
+  logic                ie_q;
+  logic                ie_d;
+  logic      [   NP:0] is_q;
+  logic      [   NP:0] is_d;
+  logic                ccc_en_q;
+  logic                ccc_en_d;
+  logic      [    7:0] ccc_cc_q;
+  logic      [    7:0] ccc_cc_d;
+  logic      [   15:0] ccc_tv_q;
+  logic      [   15:0] ccc_tv_d;
+  logic      [ NP-1:0] ccc_ports_q;
+  logic      [ NP-1:0] ccc_ports_d;
+  logic      [    4:0] bohc_q;  // BB, OOC, SOOE, OOS, BOS
+  logic      [    4:0] bohc_d;
+  logic      [   15:0] qos_tick_q;
+  logic      [   15:0] qos_tick_d;
+  logic      [    3:0] axcache_q;
+  logic      [    3:0] axcache_d;
+  logic      [    2:0] axprot_q;
+  logic      [    2:0] axprot_d;
+  logic      [    4:0] urg_rd_q;
+  logic      [    4:0] urg_rd_d;
+  logic      [    4:0] urg_wr_q;
+  logic      [    4:0] urg_wr_d;
+  logic      [TKW-1:0] ccc_tick_q;
+  logic      [TKW-1:0] ccc_tick_d;
+  logic      [TKW-1:0] ccc_tick_w;  // written value before the WARL fix-up
 
-  hr_state_e          hr_state_q;
-  hr_state_e          hr_state_d;
-  logic      [   3:0] settle_q;
-  logic      [   3:0] settle_d;
-  logic               hr_q;
-  logic               hr_start;
-  logic               hr_restore;
-  logic               axi_idle_q;
-  logic               irq_q;
-  logic      [  31:0] rword;
-  logic      [  31:0] rdata_q;
+  hr_state_e           hr_state_q;
+  hr_state_e           hr_state_d;
+  logic      [    3:0] settle_q;
+  logic      [    3:0] settle_d;
+  logic                hr_q;
+  logic                hr_start;
+  logic                hr_restore;
+  logic                axi_idle_q;
+  logic                irq_q;
+  logic      [   31:0] rword;
+  logic      [   31:0] rdata_q;
 
   // ---------------------------------------------------------------------------------------
   // Write decode (ACC cycle)
@@ -173,6 +186,7 @@ module fa_regs_glb
     we_qos_tick  = wr && (word_i == W_QOS_TICK);
     we_axi_attr  = wr && (word_i == W_AXI_ATTR);
     we_urg_ids   = wr && (word_i == W_URG_IDS);
+    we_ccc_tick  = wr && (word_i == W_CCC_TICK);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -201,8 +215,26 @@ module fa_regs_glb
       axcache_d = wdata_i[3:0];
       axprot_d  = wdata_i[6:4];
     end
-    if (we_urg_ids && wstrb_i[0]) urg_rd_d = wdata_i[4:0];
-    if (we_urg_ids && wstrb_i[1]) urg_wr_d = wdata_i[12:8];
+    // With a pool of 32 IDs the 5-bit field cannot exceed the limit and the compare is
+    // constant; the same code serves the smaller pools.
+    /* verilator lint_off CMPCONST */
+    if (we_urg_ids && wstrb_i[0]) begin
+      urg_rd_d = (wdata_i[4:0] > URG_RD_MAX) ? URG_RD_MAX : wdata_i[4:0];
+    end
+    if (we_urg_ids && wstrb_i[1]) begin
+      urg_wr_d = (wdata_i[12:8] > URG_WR_MAX) ? URG_WR_MAX : wdata_i[12:8];
+    end
+    /* verilator lint_on CMPCONST */
+  end
+
+  // CCC_TICK: bytes 0..2 by strobe; a value of 0 is stored as 1.
+  always_comb begin
+    ccc_tick_w = ccc_tick_q;
+    for (int unsigned b = 0; b < TKW / 8; b++) begin
+      if (wstrb_i[b]) ccc_tick_w[8*b+:8] = wdata_i[8*b+:8];
+    end
+    ccc_tick_d = ccc_tick_q;
+    if (we_ccc_tick) ccc_tick_d = (ccc_tick_w == '0) ? CCC_TICK_MIN : ccc_tick_w;
   end
 
   // BOHC: OOC is set by a write that changes OOS from 0 to 1, else cleared by writing 1.
@@ -272,6 +304,7 @@ module fa_regs_glb
       axprot_q    <= '0;
       urg_rd_q    <= URG_RD_RESET;
       urg_wr_q    <= URG_WR_RESET;
+      ccc_tick_q  <= CCC_TICK_RESET;
     end else if (hr_restore) begin
       ie_q        <= 1'b0;
       is_q        <= '0;
@@ -285,6 +318,7 @@ module fa_regs_glb
       axprot_q    <= '0;
       urg_rd_q    <= URG_RD_RESET;
       urg_wr_q    <= URG_WR_RESET;
+      ccc_tick_q  <= CCC_TICK_RESET;
     end else begin
       ie_q        <= ie_d;
       is_q        <= is_d;
@@ -298,6 +332,7 @@ module fa_regs_glb
       axprot_q    <= axprot_d;
       urg_rd_q    <= urg_rd_d;
       urg_wr_q    <= urg_wr_d;
+      ccc_tick_q  <= ccc_tick_d;
     end
   end
 
@@ -323,7 +358,7 @@ module fa_regs_glb
   // ---------------------------------------------------------------------------------------
   always_comb begin
     unique case (word_i)
-      W_CAP:       rword = CAP_VALUE;
+      W_CAP:       rword = CAP_VALUE | (32'(sss_i) << FA_CAP_SSS);
       W_GHC:       rword = (32'd1 << FA_GHC_AE) | (32'(ie_q) << FA_GHC_IE) | 32'(hr_q);
       W_IS:        rword = 32'(is_q);
       W_PI:        rword = PI_VALUE;
@@ -337,6 +372,7 @@ module fa_regs_glb
       W_URG_IDS:   rword = {19'h0, urg_wr_q, 3'b000, urg_rd_q};
       W_CFG0:      rword = CFG0_VALUE;
       W_CFG1:      rword = CFG1_VALUE;
+      W_CCC_TICK:  rword = 32'(ccc_tick_q);
       default:     rword = '0;  // EM_LOC, EM_CTL and reserved words
     endcase
   end
@@ -368,6 +404,7 @@ module fa_regs_glb
   assign ccc_en_o     = ccc_en_q;
   assign ccc_cc_o     = ccc_cc_q;
   assign ccc_tv_o     = ccc_tv_q;
+  assign ccc_tick_o   = ccc_tick_q;
   assign irq_o        = irq_q;
 
 `ifndef SYNTHESIS
@@ -381,6 +418,14 @@ module fa_regs_glb
   // HR reads 1 from the start pulse until the restore.
   a_hr_level :
   assert property (@(posedge clk) disable iff (!rst_n) hr_start |=> hr_q);
+  // URG_IDS never closes a pool to non-urgent ports; CCC_TICK is never 0.
+  /* verilator lint_off CMPCONST */  // constant with a pool of 32 IDs, as above
+  a_urg_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (urg_rd_q <= URG_RD_MAX) && (urg_wr_q <= URG_WR_MAX));
+  /* verilator lint_on CMPCONST */
+  a_tick_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) ccc_tick_q != '0);
   a_no_write_in_hr :
   assert property (@(posedge clk) disable iff (!rst_n) hr_q |-> !wr_en_i);
 `endif

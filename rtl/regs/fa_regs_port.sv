@@ -33,6 +33,7 @@ module fa_regs_port
     // Global controls
     input  logic                   ghc_ie_i,      // GHC.IE
     input  logic                   ccc_on_i,      // coalescing on for this port
+    input  logic                   sss_i,         // strap CAP.SSS: PxCMD.SUD writable
     input  logic                   hr_start_i,    // pulse: GHC.HR written
     input  logic                   hr_restore_i,  // pulse: GHC.HR restores the reset values
     // Port hardware
@@ -282,6 +283,22 @@ module fa_regs_port
     end
   end
 
+  // PxCMD.SUD: RW with staggered spin-up (CAP.SSS = 1; reset and GHC.HR give 0), else RO 1.
+  logic sud_q;
+  logic sud;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sud_q <= 1'b0;
+    end else if (hr_restore_i) begin
+      sud_q <= 1'b0;
+    end else if (we_cmd && wmask[FA_PXCMD_SUD]) begin
+      sud_q <= wdata_i[FA_PXCMD_SUD];
+    end
+  end
+
+  assign sud = !sss_i || sud_q;
+
   // ---------------------------------------------------------------------------------------
   // Next state: write-1-to-clear status with hardware set. The PxIS bits UFS, PCS and PRCS
   // mirror PxSERR.DIAG.F, DIAG.X and DIAG.N; a hardware set of them sets the PxSERR bit.
@@ -459,7 +476,7 @@ module fa_regs_port
 
     cmd_rd = '0;
     cmd_rd[FA_PXCMD_ST] = st_q;
-    cmd_rd[FA_PXCMD_SUD] = 1'b1;
+    cmd_rd[FA_PXCMD_SUD] = sud;
     cmd_rd[FA_PXCMD_POD] = 1'b1;
     cmd_rd[FA_PXCMD_CLO] = clo_q;
     cmd_rd[FA_PXCMD_FRE] = fre_q;
@@ -539,7 +556,7 @@ module fa_regs_port
     reg2hw_o.fb             = {fbu_q, fb_q};
     reg2hw_o.st             = st_q;
     reg2hw_o.fre            = fre_q;
-    reg2hw_o.sud            = 1'b1;
+    reg2hw_o.sud            = sud;
     reg2hw_o.pod            = 1'b1;
     reg2hw_o.clo            = clo_q;
     reg2hw_o.ci_set         = ci_set_q;

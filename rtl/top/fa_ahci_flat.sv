@@ -79,7 +79,10 @@ module fa_ahci_flat
     // PHY bundles, one per port, each in its own phy_clk
     input  logic       phy_clk [CFG.num_ports],
     output fa_phy_tx_t phy_tx_o[CFG.num_ports],
-    input  fa_phy_rx_t phy_rx_i[CFG.num_ports]
+    input  fa_phy_rx_t phy_rx_i[CFG.num_ports],
+
+    // Strap: staggered spin-up supported (CAP.SSS); stable from before rst_n is released
+    input logic cap_sss_i
 );
 
   `FA_AXIL_TYPEDEF(axil, CFG.axil_addr_w)
@@ -165,7 +168,8 @@ module fa_ahci_flat
       .irq_port_o  (irq_port_o),
       .phy_clk     (phy_clk),
       .phy_tx_o    (phy_tx_o),
-      .phy_rx_i    (phy_rx_i)
+      .phy_rx_i    (phy_rx_i),
+      .cap_sss_i   (cap_sss_i)
   );
 
 endmodule

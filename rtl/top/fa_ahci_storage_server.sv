@@ -75,7 +75,10 @@ module fa_ahci_storage_server
     // PHY bundles, one per port, each in its own phy_clk
     input  logic       phy_clk [CFG.num_ports],
     output fa_phy_tx_t phy_tx_o[CFG.num_ports],
-    input  fa_phy_rx_t phy_rx_i[CFG.num_ports]
+    input  fa_phy_rx_t phy_rx_i[CFG.num_ports],
+
+    // Strap: staggered spin-up supported (CAP.SSS); stable from before rst_n is released
+    input logic cap_sss_i
 );
 
   fa_ahci_flat #(
@@ -141,7 +144,8 @@ module fa_ahci_storage_server
       .irq_port_o(irq_port_o),
       .phy_clk(phy_clk),
       .phy_tx_o(phy_tx_o),
-      .phy_rx_i(phy_rx_i)
+      .phy_rx_i(phy_rx_i),
+      .cap_sss_i(cap_sss_i)
   );
 
 endmodule

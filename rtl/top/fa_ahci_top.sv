@@ -36,7 +36,10 @@ module fa_ahci_top
     // PHY bundles, one per port, each in its own phy_clk
     input  logic       phy_clk [CFG.num_ports],
     output fa_phy_tx_t phy_tx_o[CFG.num_ports],
-    input  fa_phy_rx_t phy_rx_i[CFG.num_ports]
+    input  fa_phy_rx_t phy_rx_i[CFG.num_ports],
+
+    // Strap: staggered spin-up supported (CAP.SSS); stable from before rst_n is released
+    input logic cap_sss_i
 );
 
   localparam int unsigned NP = CFG.num_ports;
@@ -82,7 +85,8 @@ module fa_ahci_top
       .port_o    (port_reg2hw),
       .port_i    (port_hw2reg),
       .irq_o     (irq_o),
-      .irq_port_o(irq_port)
+      .irq_port_o(irq_port),
+      .cap_sss_i (cap_sss_i)
   );
 
   for (genvar p = 0; p < NP; p++) begin : g_irq
@@ -126,6 +130,7 @@ module fa_ahci_top
     ) u_port (
         .clk               (clk),
         .rst_n             (core_rst_n),
+        .cap_sss_i         (cap_sss_i),
         .reg2hw_i          (port_reg2hw[p]),
         .hw2reg_o          (port_hw2reg[p]),
         .arb_rd_req_valid_o(rd_req_valid[p]),

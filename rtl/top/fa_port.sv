@@ -19,6 +19,7 @@ module fa_port
     // Register unit
     input  fa_port_reg2hw_t reg2hw_i,
     output fa_port_hw2reg_t hw2reg_o,
+    input  logic            cap_sss_i, // strap (CAP.SSS), quasi-static
 
     // Toward fa_axi_arb: this port's channel set
     output logic                               arb_rd_req_valid_o,
@@ -246,6 +247,7 @@ module fa_port
   ) u_oob (
       .clk                   (phy_clk),
       .rst_n                 (link_rst_n),
+      .sss_i                 (cap_sss_i),
       .phy_tx_comreset_o     (phy_tx_o.comreset),
       .phy_tx_comwake_o      (phy_tx_o.comwake),
       .phy_rate_sel_o        (phy_tx_o.rate_sel),

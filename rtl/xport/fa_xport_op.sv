@@ -155,6 +155,7 @@ module fa_xport_op
           cfis_retry_o   = !retry_last_i;
           fail_o         = retry_last_i;
           evt_o.tx_r_err = retry_last_i;
+          evt_o.tx_retry = !retry_last_i;
         end else if (cmd_clr_busy_i) begin
           // C bit: BSY cleared and the command complete at once.
           cfis_done_o                      = 1'b1;
