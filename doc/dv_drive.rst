@@ -59,23 +59,47 @@ every second cycle at Gen2 and every fourth at Gen1. The design's dword is taken
 a cycle with ``tx_ready`` = 1; ``rx_data`` is valid in a cycle with ``rx_valid`` = 1. Dwords
 travel ``link_delay`` slots each way; ``rx_valid`` stays 0 while ``phy_ready`` is 0.
 
-OOB and speed negotiation (device side):
+OOB line and its timing check (Serial ATA revision 3.x, section "OOB signaling", OOB signal
+times and gap detection windows). The design's ``tx_comreset`` and ``tx_comwake`` are levels
+(doc/interfaces.rst); the model is the PHY that turns them into the line signal and the
+device end that measures it, in ``phy_clk`` cycles of 6,667 ps:
 
-1. ``tx_comreset`` high for at least ``comreset_min`` cycles and then low: the drive is reset
-   (``dev_reset``) and ``rx_cominit`` pulses ``cominit_delay`` cycles later. A shorter burst,
-   ``no_answer`` = 1 or no drive (``present`` = 0) gives no COMINIT.
-2. After COMINIT, ``tx_comwake`` high for at least ``comwake_min`` cycles and then low:
-   ``rx_comwake`` pulses ``comwake_delay`` cycles later.
-3. The device sends its ALIGNp burst for ``align_cycles`` cycles; then ``phy_ready`` rises
-   once ``rate_sel`` has been at or below ``max_rate`` and unchanged for ``phy_ready_delay``
-   cycles. Above ``max_rate`` it stays low (the design times out and steps down). A change of
-   ``rate_sel`` drops ``phy_ready`` and starts the count again.
-4. Once ``phy_ready`` is up, the drive's link layer sends ALIGNp until it has received
+1. Host transmitter. While a level is high the line carries bursts of 160 UI_OOB (16 cycles,
+   106.7 ns), separated by gaps of 480 UI_OOB (48 cycles, 320 ns) for COMRESET and 160 UI_OOB
+   (16 cycles) for COMWAKE. A burst starts when the level rises and after each gap while the
+   level is still high; a started burst and the gap after it always complete.
+   ``host_gap_pct`` scales the gaps (a faulty line, for rows that need a rejected signal).
+2. Device receiver. Each gap between bursts is classified: above 35 ns and below 175 ns a
+   COMWAKE gap, above 175 ns and below 525 ns a COMRESET gap, else out of window. Four
+   burst/gap pairs of one kind qualify the signal (a qualified COMRESET holds the drive in
+   reset); it ends when the line stays idle 175 ns after a qualified COMWAKE, else 525 ns.
+   A signal that never qualified, that held an out-of-window gap, or that had fewer than six
+   bursts (Serial ATA: six bursts at least) is rejected: no answer, ``oob_reject_count``
+   counts it, and it is a model error unless ``oob_expect_reject`` = 1. So every top-level
+   row checks the block's COMRESET and COMWAKE lengths (the shipped 480 and 240 link cycles
+   give eight bursts each; the bench no longer shortens them).
+3. COMRESET ended: the drive is reset (``dev_reset``) and, ``cominit_delay`` cycles later,
+   the device sends COMINIT on its line; ``no_answer`` = 1 or no drive gives no answer. The
+   COMWAKE after COMINIT (also one that ends while COMINIT is still sent) is answered
+   ``comwake_delay`` cycles after it ended by the device's COMWAKE.
+4. Device transmitter and host detector: six bursts at the nominal gaps; with ``oob_random``
+   six to eight bursts with every gap drawn anywhere inside the detection window (180 to 520
+   ns for COMINIT, 40 to 173 ns for COMWAKE) and the answer delays and the ALIGNp burst drawn
+   between 0 and twice (half and twice) their knob values. ``rx_cominit`` and ``rx_comwake``
+   pulse at the fifth burst (four burst/gap pairs seen, as a host PHY detects).
+5. After its COMWAKE the device sends ALIGNp for ``align_cycles`` cycles; then ``phy_ready``
+   rises once ``rate_sel`` has been a rate the device accepts (at most ``max_rate`` and not
+   in ``refuse_rates``) and unchanged for ``phy_ready_delay`` cycles. A refused rate keeps it
+   low (the design times out and steps down). A change of ``rate_sel`` drops ``phy_ready``
+   and starts the count again. ``rate_log`` records ``rate_sel`` at each start of
+   negotiation (end of the ALIGNp burst), so a test sees the order of the rates tried.
+6. Once ``phy_ready`` is up, the drive's link layer sends ALIGNp until it has received
    ``host_align_needed`` ALIGNp from the host, then SYNCp.
 
 ``rx_signal_detect`` follows ``present``. Checks: while ``phy_ready`` is up, a transmit dword
-with ``tx_charisk`` other than 0000 or 0001, or 0001 without K28.5/K28.3 in byte 0, and
-``rate_sel`` = 3 are errors.
+with ``tx_charisk`` other than 0000 or 0001, or 0001 without K28.5/K28.3 in byte 0;
+``rate_sel`` = 3; ``rate_sel`` above ``rate_limit`` (the PxSCTL.SPD limit a test sets);
+``tx_comreset`` and ``tx_comwake`` high together; a rejected host OOB signal (above).
 
 ================== ======= ========================================================================
 knob               default meaning
@@ -84,10 +108,13 @@ present            1       drive attached; 0 = unplug; 0 to 1 = plug in (reset, 
 no_answer          0       ignore COMRESET
 power_on_cominit   0       send one COMINIT after time 0 without a COMRESET
 max_rate           2       highest rate the drive supports (0 Gen1, 1 Gen2, 2 Gen3)
-comreset_min       16      cycles ``tx_comreset`` must be high to count
-comwake_min        16      cycles ``tx_comwake`` must be high to count
-cominit_delay      64      cycles from the end of COMRESET to ``rx_cominit``
-comwake_delay      64      cycles from the end of COMWAKE to ``rx_comwake``
+refuse_rates       000     bit r: the drive never locks at rate r
+rate_limit         2       a ``rate_sel`` above it is an error
+oob_random         0       device OOB signals anywhere inside the windows, delays varied
+host_gap_pct       100     scale of the host's OOB gaps on the line, in percent
+oob_expect_reject  0       a rejected host OOB signal is counted, not an error
+cominit_delay      64      cycles from the end of COMRESET to the device's COMINIT
+comwake_delay      64      cycles from the end of the host's COMWAKE to the device's COMWAKE
 align_cycles       256     cycles of the device ALIGNp burst
 phy_ready_delay    64      cycles of a stable, supported ``rate_sel`` before ``phy_ready``
 link_delay         2       dword slots of latency in each direction
@@ -97,11 +124,14 @@ code_err_corrupt   1       a flagged dword also has random bits flipped
 quiet              0       errors are printed without ``$error`` (tests of the model itself)
 ================== ======= ========================================================================
 
-Tasks: ``set_present(p)``, ``send_cominit()`` (unsolicited COMINIT: link down, device reset,
-the design answers with COMWAKE or COMRESET), ``drop_phy_ready(n)`` (``phy_ready`` low for n
-cycles, then relock without OOB), ``inject_code_err(n)`` (``rx_code_err`` on the n-th valid
-receive dword from now), ``wait_ready()``. Counters: ``err_count``, ``comreset_count``,
-``comwake_count``, ``cominit_count``, ``ready_count``, ``code_err_count``, ``cycle``.
+Tasks: ``set_present(p)`` (hot-plug removal and insertion), ``send_cominit()`` (unsolicited
+COMINIT: the drive resets and sends COMINIT; the design answers with COMWAKE),
+``drop_phy_ready(n)`` (``phy_ready`` low for n cycles, then relock without OOB),
+``inject_code_err(n)`` (``rx_code_err`` on the n-th valid receive dword from now),
+``wait_ready()``. Counters: ``err_count``, ``comreset_count`` and ``comwake_count`` (host
+signals accepted), ``oob_reject_count``, ``host_burst_count``, ``host_bursts_last`` (bursts
+of the last host signal that ended), ``cominit_count``, ``ready_count``, ``code_err_count``,
+``cycle``; ``rate_log``.
 
 Drive link layer (``u_drive.link``)
 -----------------------------------
@@ -157,6 +187,7 @@ rx_escape_after    0       one shot: SYNCp escape after n payload dwords of the 
 rerr_next          0       answer R_ERRp to the next n good frames
 rerr_rand          0       chance to answer R_ERRp to a good frame, per mille
 fis_check_en       1       framing check of received frames (0 for pure link tests)
+stray_eof_next     0       send EOFp outside a frame in the next n idle slots (link sequence error)
 quiet              0       errors printed without ``$error``
 ================== ======= ========================================================================
 

@@ -12,8 +12,10 @@ Environment
 
 ``dv/tb/fa_tb_top.sv`` instantiates ``fa_ahci_flat`` with a test configuration: a copy of
 ``FA_CFG_STORAGE_SERVER`` (default) or ``FA_CFG_BOOT_DRIVE`` (``+define+FA_TB_BOOT_DRIVE``,
-build ``tb_bd``) with the OOB times shortened (COMRESET and COMWAKE 32 link cycles, every OOB
-timeout 4,000 link cycles), so that a link is up about 1,900 core cycles after reset. Around
+build ``tb_bd``) with the OOB timeouts shortened (every OOB timeout 4,000 link cycles;
+COMRESET and COMWAKE keep their shipped 480 and 240 link cycles, which the PHY model checks
+against the Serial ATA OOB windows, doc/dv_drive.rst), so that a link is up a few thousand
+core cycles after reset. Around
 it: the AXI4 memory model with its protocol monitor (``u_mem``, ``u_mem.u_mon``), the
 AXI4-Lite driver (``u_axil``), the interrupt monitor (``u_irq``), and per port a PHY model and
 a drive model (doc/dv_axi.rst, doc/dv_drive.rst). The core clock is 500 MHz, each PHY clock
@@ -170,11 +172,69 @@ read_tput            8 ports streaming 8 KB Data FIS reads at Gen3: one READ   s
 irq_latency          D2H FIS write response to interrupt, coalescing off:      ss     exists
                      READ/WRITE DMA EXT of 1-16 sectors, PxIE all and DHRS
 err_*                exists as hbd, hbf, crc_rx, rerr_tx, hold, code_err,      both   exists
-                     collision (hbf and one code_err row are known issues);
-                     planned: overflow, COMINIT while up, TFES from SDB
-stop_*               COMRESET and GHC.HR with bursts open (no AXI transaction  both   planned
-                     left open, PxCI/PxSACT cleared)
-ccc_*                command completion coalescing count and timeout           both   planned
+                     collision (one code_err row is a known issue); hbf and
+                     hbd also with the other response (rows hbf.slverr,
+                     hbd.decerr); planned: overflow, TFES from SDB
+err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   new
+                     DHRS, ERR.E, PRDBC unchanged, data in place, command
+                     held) and of a WRITE; recovery and a WRITE/READ pair
+err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   new
+                     reads open) and a 128 KB READ (writes open): AXI drains
+                     within 20,000 cycles of DET = 1 and stays quiet, both ID
+                     pools full, the slot not reported complete; after DET = 0
+                     the link and signature return; ST = 0: CR 0, nothing
+                     open at the CR fall, PxCI/PxSACT 0, no AXI afterwards;
+                     read bytes old or stream; restart and a WRITE/READ pair.
+                     The variant with NCQ slots active is not built (no NCQ
+                     drive model on this bench yet)
+err_coll_hold        X_RDYp collision while the receive FIFO is d entries      both   new
+                     above the HOLD watermark (writes stalled, unknown FISes
+                     fill the FIFO, sized from the link-side free count),
+                     d = 0, 1, 2, 3, 4, 6, 10, 20: collision seen, every
+                     drive frame R_OKp (no overflow), host CFIS after the
+                     drive's frame, one FIS write per unknown FIS, PxSERR
+                     DIAG.F only, read completes
+err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    both   new
+                     PRCS), ERR.P and DIAG.T (Data FIS out of place: IFS,
+                     fatal), DIAG.S (EOFp outside a frame, port goes on);
+                     PxSERR exact after each
+err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   new
+                     AXI idle and quiet, ID pools full, registers at reset
+                     values, read bytes old or stream; set up again and a
+                     WRITE/READ pair per port (tb_ss1 and tb_bd; the
+                     eight-port build is not run)
+oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   new
+                     SPD 0; Gen2, Gen1 with SPD 2; SPD 2 with a device that
+                     refuses Gen2; SPD 2 and 1 with a Gen3 device; rate_sel
+                     never above the SPD limit; PxSSTS SPD/DET/IPM; traffic
+                     at Gen1 and Gen2
+oob_offline          PxSCTL.DET = 4 from a running link and during COMRESET:   both   new
+                     PxSSTS DET 4, no OOB burst for 20,000 cycles, DIAG.N,
+                     PRCS; DET = 0 brings the link back
+oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        both   new
+                     DIAG.X, PCS, interrupt, link back with a new PxSIG, port
+                     halted (CR 1, command held), AXI drained; recovery
+oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   new
+                     port halted, AXI idle; insertion: DIAG.X, PCS, link and
+                     signature back; recovery and a WRITE/READ pair; twice
+oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   new
+                     eight COMRESETs with the drive's OOB signals anywhere in
+                     the windows; a line with the host's gaps at 210% (out of
+                     window): rejected, DET 1, then the block's own retry
+                     brings the link up once the line is repaired
+ccc_count            CC = 3 and CC = 1, TV = 0: no port interrupt for          both   new
+                     coalesced DHRS/DPS, IS.INT and irq_o at the CC-th
+                     completion, INT RW1C; EN = 0 gives the port interrupt
+ccc_timeout          CCC_TICK = 250, TV = 4: INT 1,000 cycles after the        both   new
+                     completion (-2 .. +16); count interrupt stops the timer;
+                     the next completion restarts it; CCC_TICK = 100
+ccc_cc0              CC = 0: only the timeout (TV = 40 x 500 cycles) raises    both   new
+                     INT, 20,000 cycles after the first of six completions
+ccc_ports            CCC_PORTS = port 0, both, port 1 (boot-drive): counted    bd     new
+                     and per-port completions kept apart
+oob_spinup           staggered spin-up (CAP.SSS, PxCMD.SUD listen mode)        both   planned
+                     needs a bench build with ``stagger_spinup`` = 1; not run
+err_random           random error injection on fixed seeds with traffic        both   planned
 ==================== ========================================================= ====== ===========
 
 Rows in ``dv/tests/tests.list``: ``<test>`` on build ``tb_ss1`` (storage-server, one port)

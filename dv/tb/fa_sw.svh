@@ -339,8 +339,8 @@ task automatic sw_port_stop(int unsigned p, int unsigned timeout, output int uns
   model.predict_stop(p);
 endtask
 
-// Core cycles PxSCTL.DET = 1 is held: above the design's COMRESET length (32 link cycles,
-// 107 core cycles) and the PHY model's minimum (16 link cycles).
+// Core cycles PxSCTL.DET = 1 is held. The design's COMRESET lasts at least its own length
+// (480 link cycles, 1,600 core cycles) whatever the hold, so the hold only has to be seen.
 localparam int unsigned SW_COMRESET_HOLD = 300;
 
 // COMRESET of port p through PxSCTL.DET (AHCI 1.3.1, section 10.4.2) with speed limit spd

@@ -10,7 +10,8 @@
 // Plusargs: +test=NAME (base name before the first '.', see fa_tb_tests), +seed=N,
 // +watchdog=N (core cycles; overrides the test's own limit), +dump=FILE (waveform, with a
 // --trace-fst build), +drv_idle_min=N (drive knob: SYNCp slots before its first X_RDYp),
-// +phy_offset_ps=N and +phy_skew_ps=N (first PHY clock edge of port p; default 137 + 411 p).
+// +phy_offset_ps=N and +phy_skew_ps=N (first PHY clock edge of port p; default 137 + 411 p),
+// +sss=1 (strap: staggered spin-up supported, CAP.SSS).
 //
 // Results: every test ends through tb_pass() or tb_fail(), which print exactly one final line
 // "PASS <name>" or "FAIL <name>: reason" and call $finish. The watchdog fails the test.
@@ -156,68 +157,75 @@ module fa_tb_top;
   // ---------------------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------------------
-  logic       [ LAW-1:0] axil_awaddr;
-  logic       [     2:0] axil_awprot;
-  logic                  axil_awvalid;
-  logic                  axil_awready;
-  logic       [    31:0] axil_wdata;
-  logic       [     3:0] axil_wstrb;
-  logic                  axil_wvalid;
-  logic                  axil_wready;
-  logic       [     1:0] axil_bresp;
-  logic                  axil_bvalid;
-  logic                  axil_bready;
-  logic       [ LAW-1:0] axil_araddr;
-  logic       [     2:0] axil_arprot;
-  logic                  axil_arvalid;
-  logic                  axil_arready;
-  logic       [    31:0] axil_rdata;
-  logic       [     1:0] axil_rresp;
-  logic                  axil_rvalid;
-  logic                  axil_rready;
+  logic [ LAW-1:0] axil_awaddr;
+  logic [     2:0] axil_awprot;
+  logic            axil_awvalid;
+  logic            axil_awready;
+  logic [    31:0] axil_wdata;
+  logic [     3:0] axil_wstrb;
+  logic            axil_wvalid;
+  logic            axil_wready;
+  logic [     1:0] axil_bresp;
+  logic            axil_bvalid;
+  logic            axil_bready;
+  logic [ LAW-1:0] axil_araddr;
+  logic [     2:0] axil_arprot;
+  logic            axil_arvalid;
+  logic            axil_arready;
+  logic [    31:0] axil_rdata;
+  logic [     1:0] axil_rresp;
+  logic            axil_rvalid;
+  logic            axil_rready;
 
-  logic       [  IW-1:0] axi_awid;
-  logic       [  AW-1:0] axi_awaddr;
-  logic       [     7:0] axi_awlen;
-  logic       [     2:0] axi_awsize;
-  logic       [     1:0] axi_awburst;
-  logic       [     3:0] axi_awcache;
-  logic       [     2:0] axi_awprot;
-  logic       [     3:0] axi_awqos;
-  logic                  axi_awvalid;
-  logic                  axi_awready;
-  logic       [  DW-1:0] axi_wdata;
-  logic       [DW/8-1:0] axi_wstrb;
-  logic                  axi_wlast;
-  logic                  axi_wvalid;
-  logic                  axi_wready;
-  logic       [  IW-1:0] axi_bid;
-  logic       [     1:0] axi_bresp;
-  logic                  axi_bvalid;
-  logic                  axi_bready;
-  logic       [  IW-1:0] axi_arid;
-  logic       [  AW-1:0] axi_araddr;
-  logic       [     7:0] axi_arlen;
-  logic       [     2:0] axi_arsize;
-  logic       [     1:0] axi_arburst;
-  logic       [     3:0] axi_arcache;
-  logic       [     2:0] axi_arprot;
-  logic       [     3:0] axi_arqos;
-  logic                  axi_arvalid;
-  logic                  axi_arready;
-  logic       [  IW-1:0] axi_rid;
-  logic       [  DW-1:0] axi_rdata;
-  logic       [     1:0] axi_rresp;
-  logic                  axi_rlast;
-  logic                  axi_rvalid;
-  logic                  axi_rready;
+  logic [  IW-1:0] axi_awid;
+  logic [  AW-1:0] axi_awaddr;
+  logic [     7:0] axi_awlen;
+  logic [     2:0] axi_awsize;
+  logic [     1:0] axi_awburst;
+  logic [     3:0] axi_awcache;
+  logic [     2:0] axi_awprot;
+  logic [     3:0] axi_awqos;
+  logic            axi_awvalid;
+  logic            axi_awready;
+  logic [  DW-1:0] axi_wdata;
+  logic [DW/8-1:0] axi_wstrb;
+  logic            axi_wlast;
+  logic            axi_wvalid;
+  logic            axi_wready;
+  logic [  IW-1:0] axi_bid;
+  logic [     1:0] axi_bresp;
+  logic            axi_bvalid;
+  logic            axi_bready;
+  logic [  IW-1:0] axi_arid;
+  logic [  AW-1:0] axi_araddr;
+  logic [     7:0] axi_arlen;
+  logic [     2:0] axi_arsize;
+  logic [     1:0] axi_arburst;
+  logic [     3:0] axi_arcache;
+  logic [     2:0] axi_arprot;
+  logic [     3:0] axi_arqos;
+  logic            axi_arvalid;
+  logic            axi_arready;
+  logic [  IW-1:0] axi_rid;
+  logic [  DW-1:0] axi_rdata;
+  logic [     1:0] axi_rresp;
+  logic            axi_rlast;
+  logic            axi_rvalid;
+  logic            axi_rready;
 
-  logic                  irq;
-  logic       [  NP-1:0] irq_port;
+  logic            irq;
+  logic [  NP-1:0] irq_port;
 
-  logic                  phy_clk      [NP];
-  fa_phy_tx_t            phy_tx       [NP];
-  fa_phy_rx_t            phy_rx       [NP];
+  // Strap CAP.SSS (staggered spin-up): +sss=1, read at time 0, before reset is released.
+  logic            cap_sss = 1'b0;
+  initial begin
+    int unsigned n;
+    if ($value$plusargs("sss=%d", n)) cap_sss = (n != 0);
+  end
+
+  logic       phy_clk[NP];
+  fa_phy_tx_t phy_tx [NP];
+  fa_phy_rx_t phy_rx [NP];
 
   fa_ahci_flat #(
       .CFG(CFG)
@@ -282,7 +290,8 @@ module fa_tb_top;
       .irq_port_o    (irq_port),
       .phy_clk       (phy_clk),
       .phy_tx_o      (phy_tx),
-      .phy_rx_i      (phy_rx)
+      .phy_rx_i      (phy_rx),
+      .cap_sss_i     (cap_sss)
   );
 
   // ---------------------------------------------------------------------------------------
