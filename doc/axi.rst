@@ -40,11 +40,10 @@ A port p may be granted in a direction when, in the previous cycle:
 * it was not granted in that cycle (its next request is not yet visible).
 
 So one port gets at most one grant every two cycles per direction, and the pool always keeps
-the reserved IDs for urgent ports. The URG_IDS register stores any value 0..31
-(doc/registers.rst) and the arbiter uses it as stored: with ``glb.urg_*_ids`` = pool - 1,
-non-urgent ports together hold at most one ID of that pool; with a value at or above the
-pool size (4 in boot-drive, 32 cannot be written in storage-server) no non-urgent port is
-ever granted in that direction. Software keeps the value below the pool.
+the reserved IDs for urgent ports. The URG_IDS register clamps each
+field to the pool size less one (WARL, doc/registers.rst) and the arbiter uses it as stored:
+with ``glb.urg_*_ids`` = pool - 1, non-urgent ports together hold at most one ID of that
+pool, so no value closes a pool to them.
 
 The cap and ID terms come from ``fa_axi_outst``: per port a count of held IDs, +1 in the
 cycle a grant takes an ID, -1 in the cycle the ID returns to the pool (read: its last beat

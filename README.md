@@ -91,8 +91,10 @@ Measured figures (storage-server unless noted):
 ## Known issues
 
 Tests that fail (each is in `dv/tests/known_issues.list`):
-- `hbf`, `hbf.bd.xr12`: after a DECERR on the FIS-region write PxIS reads 0x20000021; the
-  test expects 0x20000001 (PxIS.DPS is also set). Not yet decided which side is wrong.
+- `hbf`, `hbf.bd.xr12`: decided by the specification (doc/err.rst, "Host bus errors by
+  memory source"): the design's 0x20000021 is right, as the first PRD entry has the I bit and
+  its data completed before the failing FIS-region write (PxIS.DPS); the test now expects it.
+  The rows stay listed until they have been rerun on the final RTL.
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
@@ -102,8 +104,11 @@ Features not yet built or not yet shown by a test:
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
   port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
   CAP.FBSS read 0 and PxFBS.EN is read-only 0.
-- Command completion coalescing is built and passes the register unit bench, but no
-  top-level test covers it; CAP.CCCS reads 0.
+- Command completion coalescing is built (millisecond from the CCC_TICK vendor register) and
+  passes the register unit bench; the top-level rows `ccc_*` exist but have not yet passed on
+  the final RTL, so CAP.CCCS reads 0.
+- Staggered spin-up: built (CAP.SSS strap `cap_sss_i`, PxCMD.SUD, the OOB listen mode,
+  doc/oob.rst) but no row drives the strap to 1 yet.
 - Coverage (90% of lines and branches, the test plan's cover points) and the mutation table
   are not built; the covergroups are sampled and written to coverage files but not checked.
 - Faults planted in a copy of the RTL to show that the completion-order checker fails have
@@ -112,8 +117,6 @@ Features not yet built or not yet shown by a test:
 Design limits and open measurements:
 - DMA: one PRD-table read in flight; an RX operation whose frame is already complete in the
   receive FIFO may wait up to one burst once (doc/dma.rst, "Latency and throughput").
-- The vendor register URG_IDS is not clamped to the ID pool: a value at or above the pool
-  leaves non-urgent ports without grants in that direction (doc/axi.rst).
 - Synthesis figures are per unit with a registered-boundary budget; the whole top (about
   1.2 million cells at storage-server) has not been synthesized, so paths that chain through
   several units (port unit, memory mux, arbiter) are not timed. `make pnr` has routed
