@@ -179,6 +179,23 @@ module fa_tb_tests
   `include "fa_test_atapi.svh"
   `include "fa_test_ufis.svh"
   `include "fa_test_ncq_tput.svh"
+  // error recovery, OOB and coalescing rows
+  `include "fa_test_err_comreset_busy.svh"
+  `include "fa_test_err_coll_hold.svh"
+  `include "fa_test_oob_lib.svh"
+  `include "fa_test_oob_stepdown.svh"
+  `include "fa_test_oob_offline.svh"
+  `include "fa_test_oob_cominit.svh"
+  `include "fa_test_oob_hotplug.svh"
+  `include "fa_test_oob_window.svh"
+  `include "fa_test_oob_spinup.svh"
+  `include "fa_test_err_serr.svh"
+  `include "fa_test_err_hr_busy.svh"
+  `include "fa_test_ccc_lib.svh"
+  `include "fa_test_ccc_count.svh"
+  `include "fa_test_ccc_timeout.svh"
+  `include "fa_test_ccc_cc0.svh"
+  `include "fa_test_ccc_ports.svh"
   `include "fa_test_reg_all.svh"
 
   /* verilator lint_on UNUSEDSIGNAL */
