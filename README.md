@@ -101,6 +101,7 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
 
+Rows not yet run (in `dv/tests/known_issues.list` until they have run):
 - `qos_share.rd`, `qos_share.wr`, `qos_share.mix`, `qos_share.unequal`, `qos_urgent`,
   `qos_bucket`, `qos_deadlock`, `qos_write_tput`: written and elaborated (Verilator lint of
   the bench), not yet run: the eight-port build did not finish in the session that wrote
