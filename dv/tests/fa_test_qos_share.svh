@@ -32,8 +32,6 @@ localparam int unsigned QSH_MIN_BURSTS = 200;
 localparam real QSH_SIZE_BUS = 8.0;
 localparam real QSH_SIZE_LINK = 1.2;
 
-bit qsh_stop = 1'b0;
-
 task automatic test_qos_share();
   int unsigned wt[NP];
   string s;
