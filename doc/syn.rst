@@ -170,6 +170,45 @@ flop names keep the instance path, so flops are counted by unit from the netlist
 combinational cells that abc creates carry no instance path and are counted for the whole
 proxy only.
 
+Measured by ``make synth-proxy`` on 2026-12-19 (storage-server, after synthesis): 221,595
+cells, of them 27 ``fakeregfile_128x64`` macros (receive FIFO 12, transmit FIFO 3, reorder
+buffer 12) and 37,711 flops; no array was mocked (``mocked_memories.rpt`` empty). Flops by
+unit (the port's units under ``u_port``; ``fa_regs`` with all eight port banks, ``fa_axi_arb``
+with all eight ports):
+
+========================== =====
+instance                   flops
+========================== =====
+``u_arb`` (fa_axi_arb)      9882
+``u_regs`` (fa_regs)        6448
+``u_port`` fa_cmd           6558
+``u_port`` fa_dma           6057
+``u_port`` fa_fbs           3145
+``u_port`` fa_rfis          2306
+``u_port`` fa_xport         1436
+``u_port`` fa_port_cdc      1245
+``u_port`` fa_link           504
+``u_port`` fa_oob             52
+``u_port`` fa_err             39
+``u_port`` fa_port_mem_mux    35
+reset synchronizers            4
+========================== =====
+
+Timing (``sta_WC_summary.rpt``, ``sta_BC_summary.rpt``; ideal clocks, no wire parasitics):
+worst setup slack 517.3 ps at WC (TNS 0), worst hold slack 7.5 ps at BC (TNS 0); no failing
+path, no unclocked register or unconstrained end point. Worst WC setup path per clock pair:
+
+* ``clk`` -> ``clk``: 517.3 ps, 30 cells, ``u_regs.u_glb.qos_tick_q[1]`` (the QoS tick
+  period register of ``fa_regs``) -> ``u_arb.g_bucket[6].tok_q[8]`` (a token bucket of the
+  arbiter): the tick compare and the token update in one cycle. The next worst paths are the
+  same register into the other buckets, then ``u_port.u_cdc.u_rx.u_fifo.rd_bin_q[0]`` ->
+  ``rd_count_o[9]`` (522.2 ps, 20 cells).
+* ``phy_clk`` -> ``clk``: 1657.1 ps, the receive-token RAM of ``fa_port_cdc`` (a crossing with
+  its maximum-delay exception).
+* ``phy_clk`` -> ``phy_clk``: 4740.7 ps, ``phy_rx_i[12]`` -> ``u_port.u_oob.evt_o[12]``.
+
+@@PATHS@@
+
 Measured results
 ----------------
 
@@ -220,14 +259,61 @@ budget of the SDC; inside the top most of these ports are registers of the neigh
 or combinational paths into it. The units are timed one by one: a path that runs through the
 combinational outputs of one unit into the combinational inputs of the next (for instance
 ``fa_cmd`` ``dev_block_i -> desc_o`` or ``fa_regs`` AXI4-Lite ``AWVALID -> WREADY``) is timed
-in full only by ``make synth`` of the top, which has not been run.
+in full only by ``make synth`` of the top, which has not been run, or on the timing proxy
+(``make synth-proxy``, "Timing proxy" above), which has.
+
+Flop arrays read one entry at a time
+------------------------------------
+
+Per port the units map to about 137,000 cells (``fa_cmd`` 43,000, ``fa_dma`` 38,000,
+``fa_fbs`` 20,000; "Measured results"). The arrays below are kept in flops and read through a
+multiplexer one entry at a time (storage-server sizes, from the RTL declarations; bits are
+entries x entry width):
+
+================================= ============ ============================== ==================
+array                             bits         read pattern                   synchronous RAM?
+================================= ============ ============================== ==================
+``fa_fbs`` ``ctx_q`` (context     16 x 185 =   one entry per cycle at         no, as it stands:
+table)                            2,960        ``rd_idx_i``, registered,      flush clears every
+                                               write-first; every entry's     entry at once, DEC
+                                               state each cycle              one, and
+                                               (``ctx_error_o``); the DEC     ``ctx_error_o``
+                                               entry's active slots           reads all states
+``fa_cmd_slots`` ``dw0_q``,       32 x 32 +    two combinational read ports   no: both ports are
+``ctba_q`` (header fields)        32 x 57 =    (descriptor, data phase) of    read in the cycle
+                                  2,848        one slot each                  of the request
+``fa_dma_wr`` staging FIFO        20 x 129 =   FIFO head, combinational       no: the generator
+(``u_stg``)                       2,580        (first word fall-through)      decides on the head
+                                                                              in the same cycle
+``fa_dma_wr`` write data FIFO     4 x 145 =    FIFO head                      no (too small)
+(``u_wd``)                        580
+``fa_dma_prd`` PRD window         4 x 87 =     entry at the planner's index,  no (too small)
+(``dba_q``, ``size_q``)           348          combinational
+``fa_dma_rd`` output FIFO         4 x about    FIFO head                      no (too small)
+(``u_txo``)                       150
+================================= ============ ============================== ==================
+
+No array of ``fa_cmd``, ``fa_dma`` or ``fa_fbs`` holds more than 4,096 bits, the size up to
+which the RAM wrappers themselves build arrays from flops (common cells, "RAM wrappers"), so
+moving one behind ``fa_ram_1r1w`` would change no cell count until the wrappers map such
+small shapes onto a macro (``fakeregfile_32x46`` is the smallest). The candidates, once they
+do: the ``fa_fbs`` context fields other than ``state`` and ``active`` (about 16 x 144 bits: a
+per-entry valid bit would stand for the flush and DEC clears, and a bypass register for the
+write-first read), and the ``fa_dma_wr`` staging FIFO behind ``fa_sync_fifo`` with
+``USE_RAM`` (one cycle more from pop to head, which the generator's credit check would have to
+cover). Neither was moved; the cells of these units are mostly the per-entry update and read
+multiplexers (``fa_fbs``: flush, DEC and write per entry; ``fa_cmd``: the 32 x 32 age matrix
+and the class pick, which read every entry each cycle and are not RAM candidates). Nothing was
+moved for ``fa_cmd``.
 
 What was not run
 ----------------
 
 * ``make synth`` of the whole storage-server top (``fa_ahci_storage_server``) has not been run.
   From the unit figures it maps to about 1.2 million cells (eight ports of about 137,000 cells,
-  the arbiter and the register unit); the paths between units are timed only there.
+  the arbiter and the register unit). The paths between units are timed on the proxy instead;
+  what the proxy leaves out is the other seven ports' logic (their boundary is a port of the
+  proxy with the SDC budget) and the cells by unit (flat synthesis: flops only).
 * ``make pnr`` (boot-drive, unit by unit) has been started, not finished: the units laid out
   so far are listed below. The figures are after routing, with extracted parasitics and
   propagated clocks, recovery and removal included; slacks in ps.

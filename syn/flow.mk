@@ -72,9 +72,26 @@ endef
 
 # Timing proxy of the storage-server top (doc/syn.rst, "Timing proxy"): one complete fa_port
 # with fa_regs and fa_axi_arb, synthesized flat and timed like make synth.
+# Then the worst WC setup path between the units' flops (syn/sta_paths.tcl) into
+# sta_WC_paths.rpt.
+SYN_PROXY_PAIRS := cmd_to_xport u_port.u_core.u_cmd.* u_port.u_core.u_xport.* \
+  axil_in_to_regs s_axil_req_i* u_regs.* regs_to_axil_out u_regs.* s_axil_rsp_o* \
+  regs_to_port u_regs.* u_port.* dma_to_arb u_port.u_core.u_dma.* u_arb.* \
+  mux_to_arb u_port.u_core.u_mux.* u_arb.* rfis_to_arb u_port.u_core.u_rfis.* u_arb.* \
+  cmd_to_arb u_port.u_core.u_cmd.* u_arb.* arb_to_port u_arb.* u_port.* \
+  regs_to_arb u_regs.* u_arb.* ext_ports_to_arb ext_* u_arb.*
 synth-proxy:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth \
 	  SYNTH_TOP=fa_port_proxy_syn SYNTH_CFG=storage_server
+	@out=$(SYN_OUT)/storage_server/fa_port_proxy_syn; \
+	  libs=$$($(call syn_orfs,storage_server,fa_port_proxy_syn) -s print-WC_LIB_FILES \
+	    | sed -n "s/^WC_LIB_FILES: //p"); \
+	  FA_STA_TOP=fa_port_proxy_syn FA_STA_LIBS="$$libs" FA_STA_OUT=$$out/sta_WC \
+	  FA_STA_NETLIST=$(call syn_results,storage_server,fa_port_proxy_syn)/1_2_yosys.v \
+	  FA_STA_SDC=$(CURDIR)/syn/fa_ahci.sdc FA_STA_PAIRS="$(SYN_PROXY_PAIRS)" \
+	  sta -no_init -exit $(CURDIR)/syn/sta_paths.tcl > $$out/sta_WC_paths.log 2>&1 && \
+	  cat $$out/sta_WC_paths.rpt || { echo "sta paths failed: see $$out/sta_WC_paths.log"; \
+	  exit 1; }
 
 .PHONY: synth-proxy synth pnr syn-units syn-pnr-one syn-slang syn-check-flow syn-clean
 

@@ -85,6 +85,7 @@ Measured figures (storage-server unless noted):
 | urgent port's grant wait: at most 64 cycles | at most 3 cycles | `make test`, row `axi_arb_ss_urgent` |
 | byte shares within 5% of weight at half AXI throughput (arbiter unit bench) | worst deviation 3.2% (storage-server), 0.8% (boot-drive, row `axi_arb_bd_share`) | `make test`, row `axi_arb_ss_share` |
 | 500 MHz core clock, ASAP7, slow corner, after synthesis, per unit | all 12 units positive setup slack, worst 215 ps (fa_axi_arb) | `make syn-units` (doc/syn.rst) |
+| 500 MHz core clock, ASAP7, slow corner, after synthesis, paths across units | one port with fa_regs and fa_axi_arb: worst setup slack 517.3 ps, hold 7.5 ps at the fast corner | `make synth-proxy` (doc/syn.rst) |
 | eight ports at 95% of Gen3 link payload on 8 KB reads | 100.0% on every port (host never throttled the drive) | `make test`, row `read_tput` |
 | D2H FIS to interrupt: at most 30 cycles after the last write response | 7 cycles | `make test`, row `irq_latency` (one-port storage-server build) |
 
@@ -94,8 +95,12 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
 - `hbf`, `hbf.bd.xr12`: after a DECERR on the FIS-region write PxIS reads 0x20000021; the
   test expects 0x20000001 (PxIS.DPS is also set). Not yet decided which side is wrong.
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
-  assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
-  write enable.
+  assertion fired at 1 ns, the first core clock edge, in the command-FIS buffer of fa_cmd.
+  Cause: the core reset synchronizer started low, so its output had no falling edge and the
+  units kept their random state up to that first edge (after reset the write address is
+  below 2 x 10 beats, checked by fa_cmd_cfis's own beat assertion). The wrapper range checks
+  now start at the second clock edge (doc/common.rst); the row has not been rerun since, so it
+  stays listed until a `tb_bd` run shows it passing.
 
 Features not yet built or not yet shown by a test:
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
@@ -115,8 +120,12 @@ Design limits and open measurements:
 - The vendor register URG_IDS is not clamped to the ID pool: a value at or above the pool
   leaves non-urgent ports without grants in that direction (doc/axi.rst).
 - Synthesis figures are per unit with a registered-boundary budget; the whole top (about
-  1.2 million cells at storage-server) has not been synthesized, so paths that chain through
-  several units (port unit, memory mux, arbiter) are not timed. `make pnr` has routed
+  1.2 million cells at storage-server) has not been synthesized. The paths that chain through
+  several units are timed on a proxy, one fa_port with fa_regs and fa_axi_arb
+  (`make synth-proxy`, doc/syn.rst, "Timing proxy"): 221,595 cells,
+  worst setup slack 517.3 ps at the slow corner (fa_regs QoS tick register into the
+  arbiter's token buckets), worst hold slack 7.5 ps at the fast corner, no failing path (after
+  synthesis, ideal clocks). `make pnr` has routed
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU), above the ten-minute aim; most of it is the C++ compile of the eight-port builds.
