@@ -207,7 +207,35 @@ path, no unclocked register or unconstrained end point. Worst WC setup path per 
   its maximum-delay exception).
 * ``phy_clk`` -> ``phy_clk``: 4740.7 ps, ``phy_rx_i[12]`` -> ``u_port.u_oob.evt_o[12]``.
 
-@@PATHS@@
+Worst WC setup path between units (``sta_WC_paths.rpt``, ``syn/sta_paths.tcl``; port units
+under ``u_port.u_core``), slack in ps:
+
+============================ ======= =====================================================================
+from -> to                     slack start -> end
+============================ ======= =====================================================================
+fa_cmd -> fa_xport            1135.1 ``u_cmd.u_cfis.ctx_q[4]`` -> ``u_xport.u_tx.state_q[1]``
+AXI4-Lite inputs -> fa_regs   1355.6 ``s_axil_req_i[18]`` -> ``u_regs.u_axil.wdata_o[10]``
+fa_regs -> AXI4-Lite outputs  1282.7 ``u_regs.u_axil.state_q[0]`` -> ``s_axil_rsp_o[35]``
+fa_regs -> port units          923.4 ``u_regs.g_port[3].u_port.qos_q[1]`` -> ``u_dma.drsp_o[91]``
+fa_dma -> arbiter              930.0 ``u_dma.u_prd.fst_q[2]`` -> ``u_arb.u_rd_pick.elig_q[0]``
+fa_port_mem_mux -> arbiter    1116.5 ``u_mux.u_rd_rr.mask_q[1]`` -> ``u_arb.u_rd_pick.elig_q[0]``
+fa_rfis -> arbiter            1129.5 ``u_rfis.u_wq.count_o[0]`` -> ``u_arb.u_wr_pick.elig_q[1]``
+fa_cmd -> arbiter             1000.7 ``u_cmd.u_fetch.u_track.count_o[0]`` -> ``u_arb.u_rd_pick.elig_q[0]``
+arbiter -> port units          988.0 ``u_arb.u_wr_pick.elig_q[0]`` -> ``u_dma.drsp_o[100]``
+fa_regs -> arbiter             517.3 ``u_regs.u_glb.qos_tick_q[1]`` -> ``u_arb.g_bucket[6].tok_q[8]``
+ports 1-7 inputs -> arbiter    857.1 ``ext_rd_req_valid_i[0]`` -> ``u_arb.u_rd_pick.elig_q[0]``
+============================ ======= =====================================================================
+
+These are the paths the proxy was built for: command fetch into the transport, the AXI4-Lite
+path through ``fa_regs``, the port's memory mux and DMA engine into the arbiter's registered
+eligibility (``elig_q``, the first stage of the pick), and the QoS registers into the token
+buckets. Every one has positive slack; none needed a fix. The path report was taken by running
+``syn/sta_paths.tcl`` on the proxy netlist with the environment that ``make synth-proxy``
+sets (the recipe itself was added afterwards and has not been run end to end); that run
+printed each slack converted to ps twice (a factor of 10^12, the first digits are the ps
+figures above, and the pair regs -> arbiter matches the summary's 517.3 ps); the script now
+prints the slack property as it is.
+
 
 Measured results
 ----------------

@@ -38,8 +38,8 @@ foreach {name from to} $::env(FA_STA_PAIRS) {
     continue
   }
   set pe [lindex $pes 0]
-  puts $fh [format "%-28s %8.1f  %s -> %s" $name \
-    [sta::format_time [get_property $pe slack] 1] \
+  # The slack property is already in the user's time unit (ps).
+  puts $fh [format "%-28s %8.1f  %s -> %s" $name [get_property $pe slack] \
     [get_full_name [get_property $pe startpoint]] [get_full_name [get_property $pe endpoint]]]
 }
 close $fh
