@@ -6,9 +6,10 @@
 // only when every byte is already popped or countable in the receive FIFO (both in
 // fa_dma_wr_in). A two-stage generator turns each descriptor into beats: G1 decides pops and
 // the beat's byte range and rotate amount, G2 rotates the current and previous staging
-// entries to the memory lanes and builds the strobes. The burst's request enters the request queue together with its first
-// beat, so a request is offered only once its first beat is ready. After the last descriptor
-// (finish_i) the rest of the frame is dropped up to and including the eof entry.
+// entries to the memory lanes and builds the strobes. The burst's request enters the request
+// queue together with its first beat, so a request is offered only once its first beat is
+// ready. After the last descriptor (finish_i) the rest of the frame is dropped up to and
+// including the eof entry.
 // Latency: descriptor taken to its request offered: 3 cycles with data present; then one
 // beat per cycle, and the next burst's beats follow without a gap when its descriptor is
 // waiting (bursts of two beats or more).
