@@ -102,6 +102,12 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   now start at the second clock edge (doc/common.rst); the row has not been rerun since, so it
   stays listed until a `tb_bd` run shows it passing.
 
+Not yet rerun: the top-level rows (`tb_ss1`, `tb_bd`, `tb_ss`) after the split of fa_port
+(fa_port_core), of fa_dma (fa_dma_wcpl) and of fa_dma_wr (fa_dma_wr_in), the shared RAM
+macro choice (fa_ram_pkg) and the RAM wrapper checks that start at the second clock edge. The
+splits move logic between modules without changing it; lint, slang and the DMA and RAM unit
+benches (`dma_*`, `ram_*`) pass on them.
+
 Features not yet built or not yet shown by a test:
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
