@@ -105,6 +105,7 @@ Measured figures (storage-server unless noted):
 | eight-port write stream, 8 KB Data FISes (reported, no target) | not measured yet (known issues) | `make test`, row `qos_write_tput` |
 | 500 MHz core clock, ASAP7, slow corner, after synthesis, per unit | all 12 units positive setup slack, worst 215 ps (fa_axi_arb) | `make syn-units` (doc/syn.rst) |
 | eight ports at 95% of Gen3 link payload on 8 KB reads | not measured with the ideal-host reference yet (known issues); 100.0% on every port against the earlier reference, which counted only HOLDp slots against the host | `make test`, row `read_tput` |
+| 500 MHz core clock, ASAP7, slow corner, after synthesis, paths across units | one port with fa_regs and fa_axi_arb: worst setup slack 517.3 ps, hold 7.5 ps at the fast corner | `make synth-proxy` (doc/syn.rst) |
 | D2H FIS to interrupt: at most 30 cycles after the last write response | 7 cycles | `make test`, row `irq_latency` (one-port storage-server build) |
 
 ## Known issues
@@ -115,8 +116,18 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   its data completed before the failing FIS-region write (PxIS.DPS); the test now expects it.
   The rows stay listed until they have been rerun on the final RTL.
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
-  assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
-  write enable.
+  assertion fired at 1 ns, the first core clock edge, in the command-FIS buffer of fa_cmd.
+  Cause: the core reset synchronizer started low, so its output had no falling edge and the
+  units kept their random state up to that first edge (after reset the write address is
+  below 2 x 10 beats, checked by fa_cmd_cfis's own beat assertion). The wrapper range checks
+  now start at the second clock edge (doc/common.rst); the row has not been rerun since, so it
+  stays listed until a `tb_bd` run shows it passing.
+
+Not yet rerun: the top-level rows (`tb_ss1`, `tb_bd`, `tb_ss`) after the split of fa_port
+(fa_port_core), of fa_dma (fa_dma_wcpl) and of fa_dma_wr (fa_dma_wr_in), the shared RAM
+macro choice (fa_ram_pkg) and the RAM wrapper checks that start at the second clock edge. The
+splits move logic between modules without changing it; lint, slang and the DMA and RAM unit
+benches (`dma_*`, `ram_*`) pass on them.
 
 Rows not yet run (in `dv/tests/known_issues.list` until they have run):
 - `qos_share.rd`, `qos_share.wr`, `qos_share.mix`, `qos_share.unequal`, `qos_urgent`,
@@ -153,8 +164,12 @@ Design limits and open measurements:
 - DMA: one PRD-table read in flight; an RX operation whose frame is already complete in the
   receive FIFO may wait up to one burst once (doc/dma.rst, "Latency and throughput").
 - Synthesis figures are per unit with a registered-boundary budget; the whole top (about
-  1.2 million cells at storage-server) has not been synthesized, so paths that chain through
-  several units (port unit, memory mux, arbiter) are not timed. `make pnr` has routed
+  1.2 million cells at storage-server) has not been synthesized. The paths that chain through
+  several units are timed on a proxy, one fa_port with fa_regs and fa_axi_arb
+  (`make synth-proxy`, doc/syn.rst, "Timing proxy"): 221,595 cells,
+  worst setup slack 517.3 ps at the slow corner (fa_regs QoS tick register into the
+  arbiter's token buckets), worst hold slack 7.5 ps at the fast corner, no failing path (after
+  synthesis, ideal clocks). `make pnr` has routed
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
