@@ -118,6 +118,8 @@ orders the work by. What the build flow does to keep it down:
   (``verilator unroll_disable``). Unrolled, with its check inlined into each (port, slot)
   copy, they made one C++ function of about 189,000 lines in ``tb_ss`` (18 MB, several
   minutes of gcc at ``-O1``); the generated C++ of ``tb_ss1`` fell from 81 MB to 72 MB.
+* The register unit bench builds (``regs_unit_ss``, ``regs_unit_bd``) compile at ``-O0``:
+  their rows take seconds, their compile at ``-O1`` took minutes (table below).
 * ccache, where installed, holds Verilator's runtime library (about 17 s of CPU per build,
   ``verilated.cpp`` 10 s, threads 4 s, timing 3 s), so the 23 unit builds compile it once.
 * ``make lint``, ``make elab`` and ``make formal`` run their jobs in parallel; the proofs of
@@ -139,9 +141,12 @@ target or build                 before         after         how measured
 ``make formal``, common cells  1,302          163           sum of sby's per-task process
                                                             times, 12 tasks
 ``make formal``, AXI jobs      204            (unchanged)   as above, 8 tasks
-build ``regs_unit_bd``         --             779           ``make test`` (runner line);
-                                                            one 110,000-line test coroutine
-                                                            (the tasks inlined) is most of it
+build ``regs_unit_bd``         779 (``-O1``)  141 (``-O0``) runner line at ``-O1``, then
+                                                            Verilator and make by hand; one
+                                                            110,000-line test coroutine (the
+                                                            tasks inlined) is most of it
+row ``reg_unit_random.bd``     4.6            12.3          the simulation binary by hand
+row ``reg_unit_access.bd``     1.7            3.4           the simulation binary by hand
 unit build, runtime library    17             0 after the   gcc on the three runtime files;
                                               first build   ccache hit
 ============================== ============== ============= ================================
