@@ -54,7 +54,10 @@ specification, one chapter per unit, registers, integration, test plan, synthesi
   with the builds' C++ compiles through one make jobserver, starts a build's rows as soon as
   that build is done and starts the longest work first (`dv/tests/cpu_seconds.list`). It
   prints the CPU seconds of every build and row and the totals; with ccache installed the
-  builds of a run compile Verilator's runtime library once (cache in `build/ccache`).
+  builds of a run compile Verilator's runtime library once (cache in `build/ccache`). A
+  row's limit (third column of the list) is in CPU seconds, with four times that as a wall
+  limit, so a loaded machine does not time rows out; each bench's cycle watchdog ends a hung
+  test first.
 - `make elab`: Yosys (`read_slang`) reads the whole design per configuration and fails on a
   latch, a combinational loop, an undriven or multiply driven net, or any warning.
 - `make formal`: SymbiYosys proofs of the round-robin arbiter, both FIFOs, the AXI ID pool
