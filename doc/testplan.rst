@@ -147,6 +147,12 @@ build ``regs_unit_bd``         779 (``-O1``)  141 (``-O0``) runner line at ``-O1
                                                             tasks inlined) is most of it
 row ``reg_unit_random.bd``     4.6            12.3          the simulation binary by hand
 row ``reg_unit_access.bd``     1.7            3.4           the simulation binary by hand
+build ``async_fifo_d16``       28.6           8.3           before: ``verilator --binary`` by
+                                                            hand; after: runner, runtime
+                                                            library from ccache
+``link``, ``sw_header``        --             112, 28       runner, 2 slots (15 rows of
+                                                            these and three small builds:
+                                                            175 s of CPU, 235 s wall)
 unit build, runtime library    17             0 after the   gcc on the three runtime files;
                                               first build   ccache hit
 ============================== ============== ============= ================================
