@@ -141,8 +141,9 @@ target or build                 before         after         how measured
 ``make formal``, common cells  1,302          163           sum of sby's per-task process
                                                             times, 12 tasks
 ``make formal``, AXI jobs      204            (unchanged)   as above, 8 tasks
-build ``regs_unit_bd``         779 (``-O1``)  141 (``-O0``) runner line at ``-O1``, then
-                                                            Verilator and make by hand; one
+build ``regs_unit_bd``         779 (``-O1``)  141 (``-O0``) runner line at ``-O1`` (518 for
+                                                            ``regs_unit_ss``), then Verilator
+                                                            and make by hand at ``-O0``; one
                                                             110,000-line test coroutine (the
                                                             tasks inlined) is most of it
 row ``reg_unit_random.bd``     4.6            12.3          the simulation binary by hand
