@@ -138,7 +138,7 @@ target or build                 before         after         how measured
 ``make elab``                  172            (unchanged)   ``/usr/bin/time make elab``;
                                                             storage-server 159 (read_slang
                                                             65%), boot-drive 11
-``make formal``               932            104           ``/usr/bin/time make formal``
+``make formal``                932            104           ``/usr/bin/time make formal``
                                                             (after: ``-j2``, 133 s wall, all
                                                             20 tasks PASS)
 ``make formal``, common cells  1,302          163           sum of sby's per-task process
