@@ -135,9 +135,11 @@ target or build                 before         after         how measured
 ============================== ============== ============= ================================
 ``make lint``                  98             97            ``/usr/bin/time make lint``
                                                             (``-j2`` after)
-``make elab``                  172            (unchanged)   ``/usr/bin/time make elab``;
-                                                            storage-server 159 (read_slang
-                                                            65%), boot-drive 11
+``make elab``                  172            68            ``/usr/bin/time make elab``
+                                                            (after: ``-j2``, 71 s wall); the
+                                                            before figure had a second copy
+                                                            running beside it; read_slang is
+                                                            65% of storage-server
 ``make formal``                932            104           ``/usr/bin/time make formal``
                                                             (after: ``-j2``, 133 s wall, all
                                                             20 tasks PASS)

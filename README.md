@@ -134,7 +134,7 @@ Design limits and open measurements:
   CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
   not been measured again since, on two CPUs or otherwise (the host was loaded about five
   times over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
-  `make elab` 172, `make formal` 104 instead of 932 (PDR for the common cells, 133 s wall
+  `make elab` 68 (71 s wall with two jobs), `make formal` 104 instead of 932 (PDR for the common cells, 133 s wall
   with two jobs), the register unit bench build 141 instead of 779 (`make test`, build
   `regs_unit_bd`); the top-level builds and their rows were not measured after the changes (still compiling when
   the session ended), so the ten-minute aim is not shown met. The eight-port
