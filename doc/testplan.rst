@@ -159,12 +159,21 @@ build ``async_fifo_d16``       28.6           8.3           before: ``verilator 
 ``link``, ``sw_header``        --             112, 28       runner, 2 slots (15 rows of
                                                             these and three small builds:
                                                             175 s of CPU, 235 s wall)
+build ``tb_ss1``               --             569 + part    runner, 2 slots: 569 s for the
+                                                            last 70 of its 92 objects and
+                                                            the link (the first 22 came from
+                                                            a stopped run); rows ``link_up``
+                                                            0.1, ``irq_latency`` 2.8,
+                                                            ``dma_rw`` 10.0 (all PASS)
 unit build, runtime library    17             0 after the   gcc on the three runtime files;
                                               first build   ccache hit
 ============================== ============== ============= ================================
 
-Not measured in this form: the top-level builds after the changes (still compiling when the
-session ended), the rows' CPU seconds in a whole run, and the whole CI command on two CPUs.
+Not measured in this form: ``tb_ss`` and ``tb_bd`` after the changes (still compiling when
+the session ended), the rows' CPU seconds in a whole run, and the whole CI command on two
+CPUs. Open: ``dma_rw`` on ``tb_ss1`` ran 288,653 cycles in 9.9 s of CPU (29,100 cycles per
+second), half the 56,700 of the table above; whether the output splitting, the order
+checker's loops or the host's load costs it has not been measured.
 ``dv/tests/cpu_seconds.list`` holds only the figures measured; the runner estimates the rest
 (a row at a quarter of its time limit, a top-level build at 1,200 s, a unit build at 60 s).
 
