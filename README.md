@@ -132,11 +132,12 @@ Design limits and open measurements:
   guideline.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
-  not been measured again since, on two CPUs or otherwise (the host was loaded about five
-  times over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
-  `make elab` 68 (71 s wall with two jobs), `make formal` 104 instead of 932 (PDR for the common cells, 133 s wall
-  with two jobs), the register unit bench build 141 instead of 779 (`make test`, build
-  `regs_unit_bd`); the top-level builds and their rows were not measured after the changes (still compiling when
-  the session ended), so the ten-minute aim is not shown met. The eight-port
-  storage-server bench runs at about 4,000 core cycles per second, so the functional rows
-  use a one-port storage-server build (doc/testplan.rst).
+  not been measured since, on two CPUs or otherwise (the host was loaded about five times
+  over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
+  `make elab` 68 (71 s wall with two jobs), `make formal` 104 instead of 932 (PDR for the
+  common cells; 133 s wall with two jobs), the register unit bench build 141 instead of 779
+  (`make test`, build `regs_unit_bd`), build `tb_ss1` about 700 (569 measured for most of
+  it); `tb_ss`, `tb_bd` and a whole `make test` were not measured after the changes, so the
+  ten-minute aim is not shown met. The eight-port storage-server bench runs at about 4,000
+  core cycles per second, so the functional rows use a one-port storage-server build
+  (doc/testplan.rst).
