@@ -120,6 +120,8 @@ orders the work by. What the build flow does to keep it down:
   (``verilator unroll_disable``). Unrolled, with its check inlined into each (port, slot)
   copy, they made one C++ function of about 189,000 lines in ``tb_ss`` (18 MB, several
   minutes of gcc at ``-O1``); the generated C++ of ``tb_ss1`` fell from 81 MB to 72 MB.
+* The register unit bench builds (``regs_unit_ss``, ``regs_unit_bd``) compile at ``-O0``:
+  their rows take seconds, their compile at ``-O1`` took minutes (table below).
 * ccache, where installed, holds Verilator's runtime library (about 17 s of CPU per build,
   ``verilated.cpp`` 10 s, threads 4 s, timing 3 s), so the 23 unit builds compile it once.
 * ``make lint``, ``make elab`` and ``make formal`` run their jobs in parallel; the proofs of
@@ -135,21 +137,45 @@ target or build                 before         after         how measured
 ============================== ============== ============= ================================
 ``make lint``                  98             97            ``/usr/bin/time make lint``
                                                             (``-j2`` after)
-``make elab``                  172            (unchanged)   ``/usr/bin/time make elab``;
-                                                            storage-server 159 (read_slang
-                                                            65%), boot-drive 11
+``make elab``                  172            68            ``/usr/bin/time make elab``
+                                                            (after: ``-j2``, 71 s wall); the
+                                                            before figure had a second copy
+                                                            running beside it; read_slang is
+                                                            65% of storage-server
+``make formal``                932            104           ``/usr/bin/time make formal``
+                                                            (after: ``-j2``, 133 s wall, all
+                                                            20 tasks PASS)
 ``make formal``, common cells  1,302          163           sum of sby's per-task process
                                                             times, 12 tasks
 ``make formal``, AXI jobs      204            (unchanged)   as above, 8 tasks
-build ``regs_unit_bd``         --             779           ``make test`` (runner line);
-                                                            one 110,000-line test coroutine
-                                                            (the tasks inlined) is most of it
+build ``regs_unit_bd``         779 (``-O1``)  141 (``-O0``) runner line at ``-O1`` (518 for
+                                                            ``regs_unit_ss``), then Verilator
+                                                            and make by hand at ``-O0``; one
+                                                            110,000-line test coroutine (the
+                                                            tasks inlined) is most of it
+row ``reg_unit_random.bd``     4.6            12.3          the simulation binary by hand
+row ``reg_unit_access.bd``     1.7            3.4           the simulation binary by hand
+build ``async_fifo_d16``       28.6           8.3           before: ``verilator --binary`` by
+                                                            hand; after: runner, runtime
+                                                            library from ccache
+``link``, ``sw_header``        --             112, 28       runner, 2 slots (15 rows of
+                                                            these and three small builds:
+                                                            175 s of CPU, 235 s wall)
+build ``tb_ss1``               --             569 + part    runner, 2 slots: 569 s for the
+                                                            last 70 of its 92 objects and
+                                                            the link (the first 22 came from
+                                                            a stopped run); rows ``link_up``
+                                                            0.1, ``irq_latency`` 2.8,
+                                                            ``dma_rw`` 10.0 (all PASS)
 unit build, runtime library    17             0 after the   gcc on the three runtime files;
                                               first build   ccache hit
 ============================== ============== ============= ================================
 
-Not measured in this form: the top-level builds after the changes (still compiling when the
-session ended), the rows' CPU seconds in a whole run, and the whole CI command on two CPUs.
+Not measured in this form: ``tb_ss`` and ``tb_bd`` after the changes (still compiling when
+the session ended), the rows' CPU seconds in a whole run, and the whole CI command on two
+CPUs. Open: ``dma_rw`` on ``tb_ss1`` ran 288,653 cycles in 9.9 s of CPU (29,100 cycles per
+second), half the 56,700 of the table above; whether the output splitting, the order
+checker's loops or the host's load costs it has not been measured.
 ``dv/tests/cpu_seconds.list`` holds only the figures measured; the runner estimates the rest
 (a row at a quarter of its time limit, a top-level build at 1,200 s, a unit build at 60 s).
 

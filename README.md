@@ -56,7 +56,10 @@ doc/sw.rst), Makefile.
   with the builds' C++ compiles through one make jobserver, starts a build's rows as soon as
   that build is done and starts the longest work first (`dv/tests/cpu_seconds.list`). It
   prints the CPU seconds of every build and row and the totals; with ccache installed the
-  builds of a run compile Verilator's runtime library once (cache in `build/ccache`).
+  builds of a run compile Verilator's runtime library once (cache in `build/ccache`). A
+  row's limit (third column of the list) is in CPU seconds, with four times that as a wall
+  limit, so a loaded machine does not time rows out; each bench's cycle watchdog ends a hung
+  test first.
 - `make elab`: Yosys (`read_slang`) reads the whole design per configuration and fails on a
   latch, a combinational loop, an undriven or multiply driven net, or any warning.
 - `make formal`: SymbiYosys proofs of the round-robin arbiter, both FIFOs, the AXI ID pool
@@ -173,9 +176,12 @@ Design limits and open measurements:
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
 - CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
   CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
-  not been measured again since, on two CPUs or otherwise (the host was loaded about five
-  times over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
-  `make elab` 172, the three common-cell proofs of `make formal` 163 instead of 1,300; the
-  top-level builds were still compiling when the session ended. The eight-port
-  storage-server bench runs at about 4,000 core cycles per second, so the functional rows
-  use a one-port storage-server build (doc/testplan.rst).
+  not been measured since, on two CPUs or otherwise (the host was loaded about five times
+  over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
+  `make elab` 68 (71 s wall with two jobs), `make formal` 104 instead of 932 (PDR for the
+  common cells; 133 s wall with two jobs), the register unit bench build 141 instead of 779
+  (`make test`, build `regs_unit_bd`), build `tb_ss1` about 700 (569 measured for most of
+  it); `tb_ss`, `tb_bd` and a whole `make test` were not measured after the changes, so the
+  ten-minute aim is not shown met. The eight-port storage-server bench runs at about 4,000
+  core cycles per second, so the functional rows use a one-port storage-server build
+  (doc/testplan.rst).
