@@ -253,6 +253,8 @@ with the bytes ``fa_dma`` produced.
 PIO end (after the Data FIS of a PIO Setup, in either direction; only while
 ``pio_active``): ``tfd_sts`` := E_Status, request (post = 0) PxTFD = {E_Status, ``tfd_err``}
 and PxIS.PSS if ``pio_irq`` (so the interrupt follows the data's write responses);
+``dp_remain`` := 0xFFFFFFFF (the PIO count ends with its block, so the DMA data phase of an
+ATAPI command after its packet has no count);
 ``pio_active`` cleared; E_Status ERR: PxIS.TFES, ``dev_err``, state ERROR; else E_Status
 BSY = 0 and DRQ = 0: completion of the non-queued command (below).
 

@@ -119,6 +119,8 @@ module fa_xport_op
     pio_dev_err = 1'b0;
     if (pio_ctx_in.pio_active) begin
       pio_ctx.pio_active             = 1'b0;
+      // The PIO count ends with its block: a DMA data phase after an ATAPI packet has no count.
+      pio_ctx.dp_remain              = RemainUnknown;
       pio_ctx.tfd_sts                = pio_ctx_in.pio_estatus;
       pio_rreq                       = 1'b1;
       pio_action.tfd_we              = 1'b1;
