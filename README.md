@@ -103,10 +103,14 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   session that added them, so their result is unknown.
 
 Features not yet built or not yet shown by a test:
-- Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
-  (scheduler, SDB handling, context table) but the drive model has no queued commands and no
-  port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
-  CAP.FBSS read 0 and PxFBS.EN is read-only 0.
+- Native Command Queuing: specified in doc/xport.rst ("Native Command Queuing and the other
+  protocols"), built (DMA Setup offsets and transfer-count check, SDB, NCQ errors, scheduler
+  classes, age and barriers), with top-level rows `ncq_*`, `pio_out`, `atapi`, `ufis`; those
+  rows had not been run to a result when this was written (see the known-issues list), so
+  CAP.SNCQ and CAP.SSNTF read 0.
+- FIS-based switching and the port multiplier: the RTL paths exist (context table) but no
+  port-multiplier model exists, so nothing tests them. CAP.SPM and CAP.FBSS read 0 and
+  PxFBS.EN is read-only 0.
 - Command completion coalescing is built and passes the register unit bench, but no
   top-level test covers it; CAP.CCCS reads 0.
 - Coverage (90% of lines and branches, the test plan's cover points) and the mutation table
