@@ -329,6 +329,11 @@ response of the FIS write into the received-FIS region, which is issued only whe
 earlier AXI write of the port has its response (doc/rfis.rst); with PxCMD.FRE = 0 nothing
 is written and the action applies once every earlier write of the port has its response.
 
+What was run: ``make lint-verilator`` and ``make lint-slang`` on both configurations with
+this behaviour built. The top-level rows written from this section (``ncq_*``, ``pio_out``,
+``atapi``, ``ufis``; doc/testplan.rst) had not been run to a result when it was written, so
+none of the behaviour below is shown by a test yet.
+
 Issuing a queued command
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
