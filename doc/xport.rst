@@ -630,6 +630,15 @@ Not built
 * More than one ATAPI command awaiting its packet: while one is pending no descriptor is
   taken (other devices behind a port multiplier wait).
 * A FIS longer than 64 bytes of an unknown type is posted truncated to 16 dwords.
+* PxIS.PSS when the PIO data transfer itself fails (R_ERRp, DMA error): the PIO end is not
+  reached, so PSS is not set (AHCI 1.3.1, section 3.3.5, sets it also then); the fatal error
+  bits report the failure.
+* A received Data FIS beyond the DMA Setup transfer count is written into the slot's PRD
+  table up to the frame's end (at most 8192 bytes) before the protocol error is raised: the
+  DMA engine's RX limit is the Data FIS maximum, not the count.
+* Each DMA Setup walks the PRD table from entry 0 to its offset (four entries per memory
+  round trip): rounds deep into a table of small entries cost one round trip per four
+  entries.
 
 Verification hooks
 ------------------
