@@ -23,8 +23,9 @@ bit [31:0] exp_sntf[FA_TB_MAX_PORTS];
 bit port_err[FA_TB_MAX_PORTS];
 // Commands the drive received and has not released yet, oldest first (tag or FA_TB_CMD_NONQ).
 int unsigned rx_cmds[FA_TB_MAX_PORTS][$];
-// Slot of the non-queued command software issued last on each port.
-int unsigned nonq_slot[FA_TB_MAX_PORTS];
+// Non-queued slots in issue order (they reach the device in that order: each waits for the
+// ones issued before it).
+int unsigned nonq_slots[FA_TB_MAX_PORTS][$];
 // Counts of what apply_fis() saw, read by tests and coverage.
 int unsigned n_sdb[FA_TB_MAX_PORTS];
 int unsigned n_dsetup[FA_TB_MAX_PORTS];
@@ -34,6 +35,7 @@ function void ncq_reset(int unsigned p);
   exp_sntf[p] = 0;
   port_err[p] = 1'b0;
   rx_cmds[p].delete();
+  nonq_slots[p].delete();
   n_sdb[p] = 0;
   n_dsetup[p] = 0;
 endfunction
@@ -42,7 +44,7 @@ endfunction
 function void predict_issue_any(fa_tb_cmd c, bit queued);
   predict_issue(c);
   if (queued) exp_sact[c.port] |= 32'(1) << c.slot;
-  else nonq_slot[c.port] = c.slot;
+  else nonq_slots[c.port].push_back(c.slot);
 endfunction
 
 function void cmd_seen(int unsigned p, int unsigned tag_or_nonq);
@@ -53,7 +55,18 @@ function void release_oldest(int unsigned p);
   int unsigned t;
   if (rx_cmds[p].size() == 0) return;
   t = rx_cmds[p].pop_front();
-  exp_ci[p] &= ~(32'(1) << ((t == FA_TB_CMD_NONQ) ? nonq_slot[p] : t));
+  if (t != FA_TB_CMD_NONQ) exp_ci[p] &= ~(32'(1) << t);
+  else if (nonq_slots[p].size() > 0) exp_ci[p] &= ~(32'(1) << nonq_slots[p].pop_front());
+endfunction
+
+// The port was stopped (PxCMD.ST cleared, CR read 0): PxCI and PxSACT read 0, the error state
+// and the commands in flight are gone.
+function void predict_stop_queued(int unsigned p);
+  predict_stop(p);
+  exp_sact[p] = 0;
+  port_err[p] = 1'b0;
+  rx_cmds[p].delete();
+  nonq_slots[p].delete();
 endfunction
 
 function void apply_fis(int unsigned p, const ref bit [31:0] dw[$]);

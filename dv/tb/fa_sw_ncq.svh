@@ -105,6 +105,8 @@ task automatic sw_q_sync(int unsigned p);
     f = sw_q_fis[p].pop_front();
     foreach (f[i]) q.push_back(f[i]);
     model.apply_fis(p, q);
+    // The D2H area now holds a FIS the model knows (see sw_check_fis_region).
+    if (q[0][7:0] == FA_TB_FIS_D2H) sw_sig_checkable[p] = 1'b1;
   end
 endtask
 
@@ -373,9 +375,7 @@ task automatic sw_q_recover(int unsigned p, int unsigned log_slot, output bit [3
   int unsigned t;
   port_rd(p, FA_PREG_SACT, outstanding);
   sw_port_stop(p, 50_000, waited);
-  model.exp_sact[p] = 0;
-  model.port_err[p] = 1'b0;
-  model.rx_cmds[p].delete();
+  model.predict_stop_queued(p);
   port_rd(p, FA_PREG_SACT, v);
   void'(sb.cmp_reg($sformatf("port %0d PxSACT after PxCMD.ST cleared", p), 32'h0, v));
   port_rd(p, FA_PREG_CI, v);
