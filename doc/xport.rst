@@ -253,6 +253,8 @@ with the bytes ``fa_dma`` produced.
 PIO end (after the Data FIS of a PIO Setup, in either direction; only while
 ``pio_active``): ``tfd_sts`` := E_Status, request (post = 0) PxTFD = {E_Status, ``tfd_err``}
 and PxIS.PSS if ``pio_irq`` (so the interrupt follows the data's write responses);
+``dp_remain`` := 0xFFFFFFFF (the PIO count ends with its block, so the DMA data phase of an
+ATAPI command after its packet has no count);
 ``pio_active`` cleared; E_Status ERR: PxIS.TFES, ``dev_err``, state ERROR; else E_Status
 BSY = 0 and DRQ = 0: completion of the non-queued command (below).
 
@@ -326,6 +328,11 @@ DMA and PACKET protocols). "After the fence" below means: in the cycle after the
 response of the FIS write into the received-FIS region, which is issued only when every
 earlier AXI write of the port has its response (doc/rfis.rst); with PxCMD.FRE = 0 nothing
 is written and the action applies once every earlier write of the port has its response.
+
+What was run: ``make lint-verilator`` and ``make lint-slang`` on both configurations with
+this behaviour built. The top-level rows written from this section (``ncq_*``, ``pio_out``,
+``atapi``, ``ufis``; doc/testplan.rst) had not been run to a result when it was written, so
+none of the behaviour below is shown by a test yet.
 
 Issuing a queued command
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -623,6 +630,15 @@ Not built
 * More than one ATAPI command awaiting its packet: while one is pending no descriptor is
   taken (other devices behind a port multiplier wait).
 * A FIS longer than 64 bytes of an unknown type is posted truncated to 16 dwords.
+* PxIS.PSS when the PIO data transfer itself fails (R_ERRp, DMA error): the PIO end is not
+  reached, so PSS is not set (AHCI 1.3.1, section 3.3.5, sets it also then); the fatal error
+  bits report the failure.
+* A received Data FIS beyond the DMA Setup transfer count is written into the slot's PRD
+  table up to the frame's end (at most 8192 bytes) before the protocol error is raised: the
+  DMA engine's RX limit is the Data FIS maximum, not the count.
+* Each DMA Setup walks the PRD table from entry 0 to its offset (four entries per memory
+  round trip): rounds deep into a table of small entries cost one round trip per four
+  entries.
 
 Verification hooks
 ------------------

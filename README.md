@@ -158,6 +158,16 @@ Features not yet built or not yet shown by a test:
   the final RTL, so CAP.CCCS reads 0.
 - Staggered spin-up: built (CAP.SSS strap `cap_sss_i`, PxCMD.SUD, the OOB listen mode,
   doc/oob.rst) but no row drives the strap to 1 yet.
+- Native Command Queuing: specified in doc/xport.rst ("Native Command Queuing and the other
+  protocols"), built (DMA Setup offsets and transfer-count check, SDB, NCQ errors, scheduler
+  classes, age and barriers), with top-level rows `ncq_*`, `pio_out`, `atapi`, `ufis`; those
+  rows had not been run to a result when this was written (see the known-issues list), so
+  CAP.SNCQ and CAP.SSNTF read 0.
+- FIS-based switching and the port multiplier: the RTL paths exist (context table) but no
+  port-multiplier model exists, so nothing tests them. CAP.SPM and CAP.FBSS read 0 and
+  PxFBS.EN is read-only 0.
+- Command completion coalescing is built and passes the register unit bench, but no
+  top-level test covers it; CAP.CCCS reads 0.
 - Coverage (90% of lines and branches, the test plan's cover points) and the mutation table
   are not built; the covergroups are sampled and written to coverage files but not checked.
 - Faults planted in a copy of the RTL to show that the completion-order checker fails have
