@@ -78,8 +78,9 @@ What works is listed only where a row of `make test` (or the named target) shows
   run through DPI-C against the AXI4-Lite register path and the memory model: HBA reset and
   capabilities, port start, WRITE/READ DMA EXT with several PRDs checked against the
   reference model and the drive's media, device errors and the recovery sequence with and
-  without PxCMD.CLO, port stop (rows `sw_drv`, `sw_drv.bd.xr9`); `make lint-sw` compiles it
-  as C99 and C++ with warnings as errors. Its NCQ path is compiled but not tested.
+  without PxCMD.CLO, port stop (row `sw_drv`; `sw_drv.bd.xr9` not yet run); `make lint-sw`
+  compiles it as C99 and C++ with warnings as errors. Its NCQ path is compiled but not
+  tested.
 - Unit benches: link layer against the drive model's link layer (`link_*`), DMA engine
   against an independent model (`dma_*`), AXI arbiter (`axi_arb_*`, including deadlock with
   a stalled port and a subordinate that waits for WVALID before AWREADY), asynchronous FIFO,
@@ -104,6 +105,8 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
+- `sw_drv.bd.xr9` (C driver through DPI-C on boot-drive, random initial state): added with
+  the driver but not yet run; its result is unknown.
 
 Features not yet built or not yet shown by a test:
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
