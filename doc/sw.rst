@@ -208,3 +208,10 @@ block is not yet shown at the top level, so ``fa_ahci_issue_ncq`` would refuse a
 not run: the COMRESET branch of the recovery (CAP.SCLO = 1 here), ``fa_ahci_port_comreset``,
 the timeout paths, and the HBFS/HBDS/IFS returns of ``fa_ahci_wait``. The driver has not run
 on hardware.
+
+**What was run.** ``make lint-sw`` passes. Verilator 5.052 elaborates the top-level bench with
+the test and the C files (build ``tb_ss1``); rows ``sw_drv`` and ``sw_drv.bd.xr9`` have not
+yet run to the end (the build did not finish in the time available), so nothing above is
+shown yet and both rows are in ``dv/tests/known_issues.list``. A prototype on Verilator
+5.052 (outside the repository) showed the coroutine scheme: register requests served by an
+SV process with clock waits, exported SV functions called from the coroutine.

@@ -74,13 +74,6 @@ What works is listed only where a row of `make test` (or the named target) shows
 - Registers at the top level (`reg_reset`, `reg_access`, `reg_hr`, `reg_irq`, both
   configurations) and in the register unit bench (`reg_unit_*`, including coalescing count
   and timer); C header against the package (`sw_header`).
-- C driver `sw/fa_ahci_drv.c` (portable C99, host-interface struct of function pointers),
-  run through DPI-C against the AXI4-Lite register path and the memory model: HBA reset and
-  capabilities, port start, WRITE/READ DMA EXT with several PRDs checked against the
-  reference model and the drive's media, device errors and the recovery sequence with and
-  without PxCMD.CLO, port stop (row `sw_drv`; `sw_drv.bd.xr9` not yet run); `make lint-sw`
-  compiles it as C99 and C++ with warnings as errors. Its NCQ path is compiled but not
-  tested.
 - Unit benches: link layer against the drive model's link layer (`link_*`), DMA engine
   against an independent model (`dma_*`), AXI arbiter (`axi_arb_*`, including deadlock with
   a stalled port and a subordinate that waits for WVALID before AWREADY), asynchronous FIFO,
@@ -105,10 +98,14 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
-- `sw_drv.bd.xr9` (C driver through DPI-C on boot-drive, random initial state): added with
-  the driver but not yet run; its result is unknown.
+- `sw_drv`, `sw_drv.bd.xr9` (C driver through DPI-C, storage-server one port and boot-drive
+  from random initial state): added with the driver but not yet run to the end (the build
+  did not finish in the time available); their result is unknown.
 
 Features not yet built or not yet shown by a test:
+- The C driver `sw/fa_ahci_drv.c` (doc/sw.rst) compiles as C99 and C++ with warnings as
+  errors (`make lint-sw`); its test rows `sw_drv` and `sw_drv.bd.xr9` have not yet run to the
+  end, and its NCQ path has no test.
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
   port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
