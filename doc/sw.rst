@@ -209,9 +209,14 @@ not run: the COMRESET branch of the recovery (CAP.SCLO = 1 here), ``fa_ahci_port
 the timeout paths, and the HBFS/HBDS/IFS returns of ``fa_ahci_wait``. The driver has not run
 on hardware.
 
-**What was run.** ``make lint-sw`` passes. Verilator 5.052 elaborates the top-level bench with
-the test and the C files (build ``tb_ss1``); rows ``sw_drv`` and ``sw_drv.bd.xr9`` have not
-yet run to the end (the build did not finish in the time available), so nothing above is
-shown yet and both rows are in ``dv/tests/known_issues.list``. A prototype on Verilator
-5.052 (outside the repository) showed the coroutine scheme: register requests served by an
-SV process with clock waits, exported SV functions called from the coroutine.
+**What was run.** ``make lint-sw`` passes. Row ``sw_drv`` (build ``tb_ss1``) ran once
+(0.07 s CPU, 2,500 core cycles) and fails right after the driver's port start: every check
+before passed (HBA reset, CAP/PI/VS, structure alignment, PxCLB/PxFB, PxCMD, PxSSTS, PxSIG,
+PxTFD, PxSERR, PxIS), then the received-FIS region reads 0 at 0x40 where the model expects
+the signature D2H FIS. The test predicts that the signature is posted from a PxSSTS read
+taken several register accesses before the driver sets FRE (the SV software layer reads it
+one access before), so the signature may have arrived before FIS receive was on; whether the
+prediction or the design is wrong is not yet decided. The DMA, error and recovery steps
+have therefore not run. Row ``sw_drv.bd.xr9`` has not run (build ``tb_bd`` not built).
+Both rows are in ``dv/tests/known_issues.list``. Rows ``link_up`` and ``dma_rw`` pass on the
+same ``tb_ss1`` build with the C files linked in.

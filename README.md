@@ -98,14 +98,19 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
-- `sw_drv`, `sw_drv.bd.xr9` (C driver through DPI-C, storage-server one port and boot-drive
-  from random initial state): added with the driver but not yet run to the end (the build
-  did not finish in the time available); their result is unknown.
+- `sw_drv` (C driver through DPI-C): fails right after the driver's port start (driver
+  return codes, CAP/PI/VS, PxCLB/PxFB, PxCMD, PxSIG, PxTFD checks before it passed): the
+  received-FIS region reads 0 at 0x40 where the model expects the signature D2H FIS. The
+  test decides that the signature will be posted from a PxSSTS read taken several register
+  accesses before the driver sets FRE, so the signature may arrive before FIS receive is on;
+  not yet decided whether the prediction or the design is wrong.
+- `sw_drv.bd.xr9` (the same on boot-drive, random initial state): not yet run (the tb_bd
+  build did not fit in the time available); its result is unknown.
 
 Features not yet built or not yet shown by a test:
 - The C driver `sw/fa_ahci_drv.c` (doc/sw.rst) compiles as C99 and C++ with warnings as
-  errors (`make lint-sw`); its test rows `sw_drv` and `sw_drv.bd.xr9` have not yet run to the
-  end, and its NCQ path has no test.
+  errors (`make lint-sw`); its test rows fail or have not run (known issues above), so
+  nothing past the HBA reset and port start is shown; its NCQ path has no test.
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
   port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
