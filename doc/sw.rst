@@ -219,4 +219,4 @@ one access before), so the signature may have arrived before FIS receive was on;
 prediction or the design is wrong is not yet decided. The DMA, error and recovery steps
 have therefore not run. Row ``sw_drv.bd.xr9`` has not run (build ``tb_bd`` not built).
 Both rows are in ``dv/tests/known_issues.list``. Rows ``link_up`` and ``dma_rw`` pass on the
-same ``tb_ss1`` build with the C files linked in.
+same ``tb_ss1`` build with the C files linked in; row ``sw_header`` passes.
