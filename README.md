@@ -84,12 +84,6 @@ What works is listed only where a row of `make test` (or the named target) shows
 - Registers at the top level (`reg_reset`, `reg_access`, `reg_hr`, `reg_irq`, both
   configurations) and in the register unit bench (`reg_unit_*`, including coalescing count
   and timer); C header against the package (`sw_header`).
-- C driver `sw/fa_ahci_drv.c` (portable C99, host-interface struct of function pointers),
-  run through DPI-C against the AXI4-Lite register path and the memory model: HBA reset and
-  capabilities, port start, WRITE/READ DMA EXT with several PRDs checked against the
-  reference model and the drive's media, device errors and the recovery sequence with and
-  without PxCMD.CLO, port stop (rows `sw_drv`, `sw_drv.bd.xr9`); `make lint-sw` compiles it
-  as C99 and C++ with warnings as errors. Its NCQ path is compiled but not tested.
 - Unit benches: link layer against the drive model's link layer (`link_*`), DMA engine
   against an independent model (`dma_*`), AXI arbiter (`axi_arb_*`, including deadlock with
   a stalled port and a subordinate that waits for WVALID before AWREADY), asynchronous FIFO,
@@ -149,6 +143,21 @@ Features not yet built or not yet shown by a test:
   planned in doc/testplan.rst): needs queued commands in the drive model. The QoS streams
   at the top level use non-queued READ/WRITE DMA EXT commands of many 8 KB Data FISes, one
   command at a time (`qos_cmd()` in dv/tests/fa_test_qos_lib.svh switches them).
+  assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
+  write enable.
+- `sw_drv` (C driver through DPI-C): fails right after the driver's port start (driver
+  return codes, CAP/PI/VS, PxCLB/PxFB, PxCMD, PxSIG, PxTFD checks before it passed): the
+  received-FIS region reads 0 at 0x40 where the model expects the signature D2H FIS. The
+  test decides that the signature will be posted from a PxSSTS read taken several register
+  accesses before the driver sets FRE, so the signature may arrive before FIS receive is on;
+  not yet decided whether the prediction or the design is wrong.
+- `sw_drv.bd.xr9` (the same on boot-drive, random initial state): not yet run (the tb_bd
+  build did not fit in the time available); its result is unknown.
+
+Features not yet built or not yet shown by a test:
+- The C driver `sw/fa_ahci_drv.c` (doc/sw.rst) compiles as C99 and C++ with warnings as
+  errors (`make lint-sw`); its test rows fail or have not run (known issues above), so
+  nothing past the HBA reset and port start is shown; its NCQ path has no test.
 - Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
   (scheduler, SDB handling, context table) but the drive model has no queued commands and no
   port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
