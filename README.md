@@ -95,6 +95,11 @@ Tests that fail (each is in `dv/tests/known_issues.list`):
   memory source"): the design's 0x20000021 is right, as the first PRD entry has the I bit and
   its data completed before the failing FIS-region write (PxIS.DPS); the test now expects it.
   The rows stay listed until they have been rerun on the final RTL.
+- Error, OOB and coalescing rows (`err_comreset_busy*`, `err_coll_hold*`, `err_serr*`,
+  `err_hr_busy*`, `err_prdbc*`, `hbf.slverr`, `hbf.bd.slverr`, `hbd.decerr`, `hbd.bd.decerr`,
+  `oob_*`, `ccc_*`; doc/testplan.rst): written from doc/ and the specifications and verilated,
+  but not yet run: the bench build did not finish within the session on the loaded host.
+  They stay listed until they pass.
 - `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
   assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
   write enable.
