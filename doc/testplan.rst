@@ -175,10 +175,10 @@ err_*                exists as hbd, hbf, crc_rx, rerr_tx, hold, code_err,      b
                      collision (one code_err row is a known issue); hbf and
                      hbd also with the other response (rows hbf.slverr,
                      hbd.decerr); planned: overflow, TFES from SDB
-err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   new
+err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   not run
                      DHRS, ERR.E, PRDBC unchanged, data in place, command
                      held) and of a WRITE; recovery and a WRITE/READ pair
-err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   new
+err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   not run
                      reads open) and a 128 KB READ (writes open): AXI drains
                      within 20,000 cycles of DET = 1 and stays quiet, both ID
                      pools full, the slot not reported complete; after DET = 0
@@ -187,55 +187,62 @@ err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     b
                      read bytes old or stream; restart and a WRITE/READ pair.
                      The variant with NCQ slots active is not built (no NCQ
                      drive model on this bench yet)
-err_coll_hold        X_RDYp collision while the receive FIFO is d entries      both   new
+err_coll_hold        X_RDYp collision while the receive FIFO is d entries      both   not run
                      above the HOLD watermark (writes stalled, unknown FISes
                      fill the FIFO, sized from the link-side free count),
                      d = 0, 1, 2, 3, 4, 6, 10, 20: collision seen, every
                      drive frame R_OKp (no overflow), host CFIS after the
                      drive's frame, one FIS write per unknown FIS, PxSERR
                      DIAG.F only, read completes
-err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    both   new
+err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    both   not run
                      PRCS), ERR.P and DIAG.T (Data FIS out of place: IFS,
                      fatal), DIAG.S (EOFp outside a frame, port goes on);
                      PxSERR exact after each
-err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   new
+err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   not run
                      AXI idle and quiet, ID pools full, registers at reset
                      values, read bytes old or stream; set up again and a
                      WRITE/READ pair per port (tb_ss1 and tb_bd; the
                      eight-port build is not run)
-oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   new
+oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   not run
                      SPD 0; Gen2, Gen1 with SPD 2; SPD 2 with a device that
                      refuses Gen2; SPD 2 and 1 with a Gen3 device; rate_sel
                      never above the SPD limit; PxSSTS SPD/DET/IPM; traffic
                      at Gen1 and Gen2
-oob_offline          PxSCTL.DET = 4 from a running link and during COMRESET:   both   new
+oob_offline          PxSCTL.DET = 4 from a running link and during COMRESET:   both   not run
                      PxSSTS DET 4, no OOB burst for 20,000 cycles, DIAG.N,
                      PRCS; DET = 0 brings the link back
-oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        both   new
+oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        both   not run
                      DIAG.X, PCS, interrupt, link back with a new PxSIG, port
                      halted (CR 1, command held), AXI drained; recovery
-oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   new
+oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   not run
                      port halted, AXI idle; insertion: DIAG.X, PCS, link and
                      signature back; recovery and a WRITE/READ pair; twice
-oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   new
+oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   not run
                      eight COMRESETs with the drive's OOB signals anywhere in
                      the windows; a line with the host's gaps at 210% (out of
                      window): rejected, DET 1, then the block's own retry
                      brings the link up once the line is repaired
-ccc_count            CC = 3 and CC = 1, TV = 0: no port interrupt for          both   new
+ccc_count            CC = 3 and CC = 1, TV = 0: no port interrupt for          both   not run
                      coalesced DHRS/DPS, IS.INT and irq_o at the CC-th
                      completion, INT RW1C; EN = 0 gives the port interrupt
-ccc_timeout          CCC_TICK = 250, TV = 4: INT 1,000 cycles after the        both   new
+ccc_timeout          CCC_TICK = 250, TV = 4: INT 1,000 cycles after the        both   not run
                      completion (-2 .. +16); count interrupt stops the timer;
                      the next completion restarts it; CCC_TICK = 100
-ccc_cc0              CC = 0: only the timeout (TV = 40 x 500 cycles) raises    both   new
+ccc_cc0              CC = 0: only the timeout (TV = 40 x 500 cycles) raises    both   not run
                      INT, 20,000 cycles after the first of six completions
-ccc_ports            CCC_PORTS = port 0, both, port 1 (boot-drive): counted    bd     new
+ccc_ports            CCC_PORTS = port 0, both, port 1 (boot-drive): counted    bd     not run
                      and per-port completions kept apart
-oob_spinup           staggered spin-up (CAP.SSS, PxCMD.SUD listen mode)        both   planned
-                     needs a bench build with ``stagger_spinup`` = 1; not run
+oob_spinup           strap +sss=1: CAP.SSS 1, SUD 0, no OOB burst in listen    both   not run
+                     mode, COMINIT there gives DIAG.X/PCS and DET 1 only; SUD
+                     0 to 1 per port in turn spins it up alone; WRITE/READ
+                     pairs; after GHC.HR SUD 0 and silence again
 err_random           random error injection on fixed seeds with traffic        both   planned
 ==================== ========================================================= ====== ===========
+
+Rows marked **not run** are in ``dv/tests/tests.list`` and ``dv/tests/known_issues.list``:
+they are written and pass Verilator's elaboration in the ``tb_ss1`` and ``tb_bd`` builds,
+but their bench build had not finished when this chapter was last updated, so nothing is
+claimed for them yet.
 
 Rows in ``dv/tests/tests.list``: ``<test>`` on build ``tb_ss1`` (storage-server, one port)
 or, for all_ports and pxci_latency, ``tb_ss`` (eight ports), and ``<test>.bd`` on ``tb_bd``
