@@ -30,13 +30,13 @@ module fa_regs
     output fa_glb_reg2hw_t  glb_o,
     input  fa_glb_hw2reg_t  glb_i,
     // Port registers to and from each port
-    output fa_port_reg2hw_t port_o    [NP],
-    input  fa_port_hw2reg_t port_i    [NP],
+    output fa_port_reg2hw_t port_o          [NP],
+    input  fa_port_hw2reg_t port_i          [NP],
     // Interrupt lines
     output logic            irq_o,
-    output logic            irq_port_o[NP],
+    output logic            irq_port_o      [NP],
     // Strap: staggered spin-up supported (CAP.SSS), quasi-static
-    input  logic            cap_sss_i
+    input  logic            cap_sss_i = 1'b0       // unconnected: no staggered spin-up
 );
 
   // Capabilities of features not yet built and tested: each reads 0 in CAP until then.
