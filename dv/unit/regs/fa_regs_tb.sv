@@ -84,7 +84,8 @@ module fa_regs_tb
       .port_o    (port_o),
       .port_i    (port_i),
       .irq_o     (irq),
-      .irq_port_o(irq_port)
+      .irq_port_o(irq_port),
+      .cap_sss_i (1'b0)
   );
 
   // ---------------------------------------------------------------------------------------
