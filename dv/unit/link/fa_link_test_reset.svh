@@ -1,10 +1,16 @@
 // link_reset: reset of the design (both domains) together with a COMRESET in the middle of a
 // frame from the drive, then in the middle of a frame from the host; after each the link must
 // come up again and carry clean traffic both ways.
+// The PHY model passes a COMRESET to the drive only once its bursts fill a Serial ATA OOB
+// window, so the design stays in reset for a whole COMRESET.
 task automatic reset_mid_frame();
   rst_n = 1'b0;
   tx_comreset = 1'b1;
-  repeat (50) @(posedge clk);
+  repeat (COMRESET_CYCLES) @(posedge phy_clk);
+  // Release on a core clock edge, as before: never on a link clock edge (a race with the
+  // link-domain reset synchronizer's first flop).
+  @(posedge clk);
+  tx_comreset = 1'b0;
   rst_n = 1'b1;
   sb.clear();
   host_txq.delete();
