@@ -525,8 +525,19 @@ task automatic test_sw_drv();
   model.set_clb(p, clb);
   model.set_fis_base(p, fb, 8'h00);
   fa_tb_top.u_order.set_fis_region(p, fb, SW_FIS_BYTES);
-  port_rd(p, FA_PREG_SSTS, v);
-  sw_sig_checkable[p] = (v[3:0] != SW_DET_ESTABLISHED);
+  // The HBA reset's COMRESET brings a new signature. Whether it lands in the FIS region
+  // depends on whether FIS receive is on when it arrives, so wait until the HBA has taken it
+  // (PxTFD loaded, BSY clear) before the driver sets FRE: then it is in PxSIG and PxTFD only.
+  for (int unsigned t = 0;; t += SW_POLL_GAP) begin
+    port_rd(p, FA_PREG_TFD, v);
+    if (v[7:0] != 8'h7F && v[SW_ATA_STS_BSY] == 1'b0) break;
+    if (t > 200_000) begin
+      fail($sformatf("port %0d: no signature after the driver's HBA reset (PxTFD %08h)", p, v));
+      return;
+    end
+    wait_cycles(SW_POLL_GAP);
+  end
+  sw_sig_checkable[p] = 1'b0;
   swdrv_expect_ok(SWDRV_OP_PORT_INIT, p, 0, 0, "the port initialization");
   swdrv_expect_ok(SWDRV_OP_PORT_START, p, FA_TB_PXIE_ALL, 0, "the port start");
   model.predict_signature(p, sw_sig_checkable[p]);

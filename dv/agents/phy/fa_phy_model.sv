@@ -601,7 +601,9 @@ module fa_phy_model
     dev_reset <= pulse_reset;
     rx_signal_detect <= present;
     phy_ready <= ready_now;
-    dev_link_up <= ready_now;
+    // The device loses the line as soon as the host starts OOB bursts, before they qualify
+    // as a COMRESET or COMWAKE: its link layer sees no dwords from then on.
+    dev_link_up <= ready_now && !tx_comreset && !tx_comwake;
   end
 
   // -----------------------------------------------------------------------------------------------
