@@ -56,9 +56,10 @@ task automatic test_hold();
     foreach (b[m]) got.push_back(b[m]);
   end
   void'(sb.cmp_bytes("read-back of the 64 KB written under HOLDp", 0, w.wdata, got));
-  $display({"[hold] drive: host HOLDp as receiver %0d, as transmitter %0d; own HOLDp as ",
-            "receiver %0d, as transmitter %0d; R_ERRp sent %0d, received %0d"}, l.host_holds_tx,
-             l.host_holds_rx, l.own_holds_rx, l.own_holds_tx, l.rx_bad, l.tx_rerr);
+  $display($sformatf({"[hold] drive: host HOLDp as receiver %0d, as transmitter %0d; own HOLDp as ",
+                      "receiver %0d, as transmitter %0d; R_ERRp sent %0d, received %0d"},
+                       l.host_holds_tx, l.host_holds_rx, l.own_holds_rx, l.own_holds_tx, l.rx_bad,
+                       l.tx_rerr));
   void'(sb.cmp_int("frames the drive answered with R_ERRp", 0, l.rx_bad));
   void'(sb.cmp_int("drive frames the host answered with R_ERRp", 0, l.tx_rerr));
   if (l.host_holds_tx == 0) sb.error("the host never sent HOLDp while the drive transmitted");

@@ -123,10 +123,11 @@ task automatic test_irq_latency();
     if (lat > worst) worst = lat;
     $display("D2H-to-interrupt: %0d cycles after the last write response (target <= %0d)", lat,
              IRL_TARGET_CYCLES);
-    $display({"[irq_latency] %s of %0d sectors, PxIE %08h: D2H write B %0d, last B %0d, ",
-              "interrupt %0d; EOFp to interrupt %0d cycles"},
-               (cases[i].opcode == FA_TB_ATA_READ_DMA_EXT) ? "READ DMA EXT" : "WRITE DMA EXT",
-               cases[i].sectors, ie, t_b, t_last, t_irq, t_irq - t_eof);
+    $display($sformatf(
+                 {"[irq_latency] %s of %0d sectors, PxIE %08h: D2H write B %0d, last B %0d, ",
+                  "interrupt %0d; EOFp to interrupt %0d cycles"},
+                   (cases[i].opcode == FA_TB_ATA_READ_DMA_EXT) ? "READ DMA EXT" : "WRITE DMA EXT",
+                   cases[i].sectors, ie, t_b, t_last, t_irq, t_irq - t_eof));
     if (enforce && lat > IRL_TARGET_CYCLES) begin
       fail($sformatf(
            "irq_latency: %0d cycles from the last write response to irq_port_o[0] %s",

@@ -48,9 +48,10 @@ task automatic qtb_measure(string phase, longint unsigned base, output bit ok);
   rate = real'(b1 - b0) / real'(fa_tb_top.cyc - t0);
   target = real'(QTB_RATE * QOS_TOKEN_BYTES) / real'(QTB_TICK);
   dev = 100.0 * (rate - target) / target;
-  $display({"qos_bucket: %s: port %0d %.4f B/cycle over %0d cycles, programmed %.4f (%.2f%%, ",
-            "target %0d%%)"}, phase, QTB_PORT, rate, fa_tb_top.cyc - t0, target, dev,
-             QTB_TARGET_PCT);
+  $display($sformatf(
+               {"qos_bucket: %s: port %0d %.4f B/cycle over %0d cycles, programmed %.4f (%.2f%%, ",
+                "target %0d%%)"}, phase, QTB_PORT, rate, fa_tb_top.cyc - t0, target, dev,
+                 QTB_TARGET_PCT));
   if ((dev < 0.0 ? -dev : dev) > real'(QTB_TARGET_PCT)) begin
     fail($sformatf("%s: rate-limited port at %.2f%% of its programmed rate", phase, dev));
     return;

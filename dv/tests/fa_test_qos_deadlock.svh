@@ -135,9 +135,11 @@ task automatic test_qos_deadlock();
     fail(why);
     return;
   end
-  $display({"qos_deadlock: the other ports kept at least %0d%% of their rate while port %0d held ",
-            "its %0d write IDs and drive %0d held HOLDp"}, QDL_KEEP_PCT, QDL_PORT_B, QDL_CAP,
-             QDL_PORT_D);
+  $display(
+      $sformatf(
+          {"qos_deadlock: the other ports kept at least %0d%% of their rate while port %0d held ",
+           "its %0d write IDs and drive %0d held HOLDp"}, QDL_KEEP_PCT, QDL_PORT_B, QDL_CAP,
+            QDL_PORT_D));
   // Recovery: every command completes (qos_run checks each against the model).
   wait fork;
   sb_check();
@@ -195,16 +197,19 @@ task automatic test_qos_deadlock();
       n_open = fa_tb_top.u_mem.u_mon.open_in_range(sw_port_base(QDL_PORT_B), SW_PORT_SPAN);
       h_rd   = qdl_held(QDL_PORT_B, 1'b0);
       h_wr   = qdl_held(QDL_PORT_B, 1'b1);
-      $display({"[qos_deadlock] port %0d: PxCMD.CR fell with %0d transactions open, %0d read and ",
-                "%0d write IDs held"}, QDL_PORT_B, n_open, h_rd, h_wr);
+      $display(
+          $sformatf(
+              {"[qos_deadlock] port %0d: PxCMD.CR fell with %0d transactions open, %0d read and ",
+               "%0d write IDs held"}, QDL_PORT_B, n_open, h_rd, h_wr));
       void'(sb.cmp_int("AXI transactions of the stopped port open when CR fell", 0, n_open));
       void'(sb.cmp_int("read IDs of the stopped port when CR fell", 0, h_rd));
       void'(sb.cmp_int("write IDs of the stopped port when CR fell", 0, h_wr));
     end
     sw_port_stop(QDL_PORT_B, 50_000, waited);
   join
-  $display({"qos_deadlock: PxCMD.ST cleared with %0d write IDs held; CR fell %0d cycles later ",
-            "with every ID released"}, QDL_CAP, waited);
+  $display($sformatf(
+               {"qos_deadlock: PxCMD.ST cleared with %0d write IDs held; CR fell %0d cycles later ",
+                "with every ID released"}, QDL_CAP, waited));
   foreach (c.prds[i]) model.mem_forget(c.prds[i].addr, c.prds[i].bytes);
   sb_check();
   sw_recover_reset(QDL_PORT_B);

@@ -182,11 +182,11 @@ task automatic test_qos_share();
       if (!member[p]) continue;
       got = real'(b1[p] - b0[p]);
       dev = (e[p] > 0.0) ? 100.0 * (got - e[p]) / e[p] : 100.0;
-      $display({"[qos_share] port %0d (%s, weight %0d): %0d bytes, %.2f%% of the group; ",
-                "reference %.2f%% (link demand %.3f B/cycle%s); deviation %.2f%%"}, p,
-                 is_wr[p] ? "WRITE DMA" : "READ DMA", wt[p], b1[p] - b0[p], 100.0 * got / total[g],
-                 100.0 * e[p] / total[g], cap[p] / real'(t1 - t0),
-                 (e[p] >= cap[p] * 0.999) ? ", capped" : "", dev);
+      $display($sformatf({"[qos_share] port %0d (%s, weight %0d): %0d bytes, %.2f%% of the group; ",
+                          "reference %.2f%% (link demand %.3f B/cycle%s); deviation %.2f%%"}, p,
+                           is_wr[p] ? "WRITE DMA" : "READ DMA", wt[p], b1[p] - b0[p],
+                           100.0 * got / total[g], 100.0 * e[p] / total[g], cap[p] / real'(t1 - t0),
+                           (e[p] >= cap[p] * 0.999) ? ", capped" : "", dev));
       if ((dev < 0.0 ? -dev : dev) > (worst < 0.0 ? -worst : worst)) begin
         worst   = dev;
         worst_p = p;

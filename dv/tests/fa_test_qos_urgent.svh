@@ -39,10 +39,11 @@ function automatic bit qur_check(string phase, bit need_full);
       if (fa_tb_top.axv_wait_q[QUR_PORT][d][i] > mx) mx = fa_tb_top.axv_wait_q[QUR_PORT][d][i];
       if (fa_tb_top.axv_full_q[QUR_PORT][d][i]) n_full++;
     end
-    $display({"qos_urgent: %s, %s: %0d requests, longest request-to-AxVALID wait %0d cycles ",
-              "(target %0d), %0d with the other ports holding every ID they may take"}, phase,
-               d ? "writes" : "reads", fa_tb_top.axv_wait_q[QUR_PORT][d].size(), mx, QUR_TARGET,
-               n_full);
+    $display($sformatf(
+                 {"qos_urgent: %s, %s: %0d requests, longest request-to-AxVALID wait %0d cycles ",
+                  "(target %0d), %0d with the other ports holding every ID they may take"}, phase,
+                   d ? "writes" : "reads", fa_tb_top.axv_wait_q[QUR_PORT][d].size(), mx,
+                   QUR_TARGET, n_full));
     if (mx > QUR_TARGET) begin
       fail($sformatf(
            "%s: urgent %s waited %0d cycles for AxVALID (target %0d)",

@@ -63,8 +63,9 @@ task automatic test_qos_write_tput();
   for (int unsigned p = 0; p < NP; p++) begin
     real r;
     r = 4.0 * real'(qwt_d1[p] - qwt_d0[p]) / real'(qwt_t1[p] - qwt_t0[p]);
-    $display({"qos_write_tput: port %0d stores %.3f B/cycle (%.0f MB/s), %.1f%% of the raw ",
-              "Gen3 payload rate"}, p, r, r * 500.0, 100.0 * r / QWT_RAW_BPC);
+    $display($sformatf(
+                 {"qos_write_tput: port %0d stores %.3f B/cycle (%.0f MB/s), %.1f%% of the raw ",
+                  "Gen3 payload rate"}, p, r, r * 500.0, 100.0 * r / QWT_RAW_BPC));
     if (qwt_t0[p] > ov_lo) ov_lo = qwt_t0[p];
     if (qwt_t1[p] < ov_hi) ov_hi = qwt_t1[p];
   end

@@ -231,13 +231,15 @@ function automatic bit rtp_measure(int unsigned p, int unsigned first_frame, bit
   ref_rate = real'(bytes) / (real'(drv_slot - ideal_wait) * cyc_per_slot);
   rtp_ratio[p] = 100.0 * meas / ref_rate;
   raw_pct = 100.0 * meas / (4.0 / cyc_per_slot);
-  $display({"read_tput: port %0d reaches %.1f%% of link payload (target %0d%%), %.1f%% of the ",
-            "raw Gen3 payload rate"}, p, rtp_ratio[p], RTP_TARGET_PCT, raw_pct);
-  $display({"[read_tput] port %0d: %0d bytes in %0d core cycles (%.3f B/cycle, %.0f MB/s); ",
-            "ideal host %.3f B/cycle; window %0d slots, %0d made to wait by the host (HOLDAp ",
-            "%0d, at the pins %0d; X_RDYp %0d and WTRMp %0d slots in all, fixed turnaround ",
-            "%0d slots per frame)"}, p, bytes, win_cyc, meas, meas * 500.0, ref_rate, win_slot,
-             ideal_wait, held, holda_pins, rdy, wtrm, rtp_ideal_turn());
+  $display($sformatf(
+               {"read_tput: port %0d reaches %.1f%% of link payload (target %0d%%), %.1f%% of the ",
+                "raw Gen3 payload rate"}, p, rtp_ratio[p], RTP_TARGET_PCT, raw_pct));
+  $display($sformatf(
+               {"[read_tput] port %0d: %0d bytes in %0d core cycles (%.3f B/cycle, %.0f MB/s); ",
+                "ideal host %.3f B/cycle; window %0d slots, %0d made to wait by the host (HOLDAp ",
+                "%0d, at the pins %0d; X_RDYp %0d and WTRMp %0d slots in all, fixed turnaround ",
+                "%0d slots per frame)"}, p, bytes, win_cyc, meas, meas * 500.0, ref_rate, win_slot,
+                 ideal_wait, held, holda_pins, rdy, wtrm, rtp_ideal_turn()));
   return 1'b1;
 endfunction
 
