@@ -250,8 +250,9 @@ Checked in the unit bench by ``axi_arb_*_deadlock`` (passing); at the top level 
 ``qos_deadlock`` (a port holding its six write IDs while the memory
 withholds its B responses, and a drive holding HOLDp mid-frame; the others keep their rate;
 recovery; PxCMD.ST clear with the IDs held) and ``qos_urgent`` (urgent requests served while
-the others hold every ID they may take), which are written and elaborated but not yet run
-(README, known issues).
+the others hold every ID they may take). In the run of 2026-12-19 (``make test``) neither
+reached its condition (the stalled port kept moving data; the other ports never held every
+ID): both are known issues (README).
 
 Timing boundary
 ---------------
@@ -332,9 +333,11 @@ Targets
   one reserved ID per direction, needs 100000-cycle phases to collect them).
 * Shares within 5% of weight / sum of weights under saturation: DWRR rounds of
   weight x 256 bytes; measured in the unit bench by ``axi_arb_*_share`` (README); at the
-  eight-port top the rows ``qos_share.*`` measure it, not yet run.
+  eight-port top the rows ``qos_share.*`` measure it and miss it (worst deviations 37.5%,
+  41.5%, 37.5%, -14.9%; README, known issues).
 * Urgent wait at the eight-port top under saturation and with the other ports holding every
-  ID they may take: ``qos_urgent``; token bucket rate: ``qos_bucket`` (rows not yet run).
+  ID they may take: ``qos_urgent`` (stimulus does not fill the pool yet); token bucket rate:
+  ``qos_bucket`` (passes).
 * 0.6 beats per cycle for eight Gen3 ports: one AR/AW per cycle, one ROB read per cycle.
 
 Verification hooks

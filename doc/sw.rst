@@ -203,20 +203,21 @@ AXI-Lite driver, AXI monitor or scoreboard.
 
 **Not tested.** The NCQ path (``fa_ahci_issue_ncq``, completion by PxSACT in
 ``fa_ahci_wait``, ``fa_ahci_cfis_fpdma``, and READ LOG EXT page 10h in ``fa_ahci_recover``)
-is written and compiled but not run by any test: CAP.SNCQ reads 0 and the NCQ path of the
-block is not yet shown at the top level, so ``fa_ahci_issue_ncq`` would refuse anyway. Also
+is written and compiled but not run by any test: CAP.SNCQ still reads 0 (the block's
+queued-command rows pass, one required corner case does not), so ``fa_ahci_issue_ncq`` would
+refuse. Also
 not run: the COMRESET branch of the recovery (CAP.SCLO = 1 here), ``fa_ahci_port_comreset``,
 the timeout paths, and the HBFS/HBDS/IFS returns of ``fa_ahci_wait``. The driver has not run
 on hardware.
 
-**What was run.** ``make lint-sw`` passes. Row ``sw_drv`` (build ``tb_ss1``) ran once
-(0.07 s CPU, 2,500 core cycles) and fails right after the driver's port start: every check
-before passed (HBA reset, CAP/PI/VS, structure alignment, PxCLB/PxFB, PxCMD, PxSSTS, PxSIG,
-PxTFD, PxSERR, PxIS), then the received-FIS region reads 0 at 0x40 where the model expects
-the signature D2H FIS. The test predicts that the signature is posted from a PxSSTS read
-taken several register accesses before the driver sets FRE (the SV software layer reads it
-one access before), so the signature may have arrived before FIS receive was on; whether the
-prediction or the design is wrong is not yet decided. The DMA, error and recovery steps
-have therefore not run. Row ``sw_drv.bd.xr9`` has not run (build ``tb_bd`` not built).
-Both rows are in ``dv/tests/known_issues.list``. Rows ``link_up`` and ``dma_rw`` pass on the
+**What was run.** ``make lint-sw`` passes. Rows ``sw_drv`` (build ``tb_ss1``) and
+``sw_drv.bd.xr9`` (``tb_bd``) ran in ``make test`` on 2026-12-19 and failed right after the
+driver's port start: every check before passed (HBA reset, CAP/PI/VS, structure alignment,
+PxCLB/PxFB, PxCMD, PxSSTS, PxSIG, PxTFD, PxSERR, PxIS), then the received-FIS region held no
+signature D2H FIS where the test predicted one. The test predicted it from a PxSSTS read
+taken several register accesses before the driver sets FRE, so the signature could arrive
+before FIS receive was on. The test now waits until the HBA has taken the signature
+(PxTFD loaded, BSY clear) before the driver's port initialization, so the signature is
+never in the region; that version has not been run yet. The DMA, error and recovery steps
+have therefore not run. Both rows are in ``dv/tests/known_issues.list``. Rows ``link_up`` and ``dma_rw`` pass on the
 same ``tb_ss1`` build with the C files linked in; row ``sw_header`` passes.

@@ -239,47 +239,47 @@ dev_err              D2H with ERR: a WRITE aborted at once (0x51/0x04) and a   b
                      on, then WRITE/READ pair
 reg_*                register reset values, access types, GHC.HR, IS and       both   regtest
                      interrupt lines (register model fa_reg_model)                    rows
-ncq_rw               one queued write, one queued read of the same sectors      both   not run
+ncq_rw               one queued write, one queued read of the same sectors      both   passes
                      (read-back), a read and a write outstanding together with
                      I = 1 in the releasing D2H: memory, media, DSFIS/SDBFIS/
                      RFIS, PxCI at release, PxSACT at SDB, PxIS, PxTFD, IRQ
-ncq_depth            every slot queued at once (32 / 8 in bd), drive order       both   not run
+ncq_depth            every slot queued at once (32 / 8 in bd), drive order       both   passes
                      random, LBA elevator, newest first; all tags outstanding
                      at the drive, completion order differs from arrival
-ncq_sdb              SDBs clearing four PxSACT bits at once with I = 1 and      both   not run
+ncq_sdb              SDBs clearing four PxSACT bits at once with I = 1 and      both   passes
                      I = 0 (no SDBS); SDB with N: PxSNTF bit 0, cleared by W1C
-ncq_ofs              DMA Setup rounds of 3000, 12,004 and random 4..6000 bytes  both   not run
+ncq_ofs              DMA Setup rounds of 3000, 12,004 and random 4..6000 bytes  both   passes
                      interleaved over four tags, PRD entries of 1534/2050/4096
                      bytes across 4 KB: offsets not multiples of 512 or of the
                      entries; writes with auto-activate on and off; read-back
-ncq_err              SDB with ERR for one of six queued reads: TFES, PxTFD,     both   not run
+ncq_err              SDB with ERR for one of six queued reads: TFES, PxTFD,     both   passes
                      PxSACT keeps the failed and aborted tags, no new command;
                      recovery ST/CR/clear/CLO if BSY/ST, READ LOG EXT 10h
                      names the tag (page checked byte for byte), reissue
-ncq_rerr             (required) CRC error on a Data FIS of slot 1 with slots    both   not run
+ncq_rerr             (required) CRC error on a Data FIS of slot 1 with slots    both   passes
                      2, 3 outstanding: R_ERRp, ERR.T/DIAG.C/DIAG.H, IFS, no
                      completion after it, only slot 1's buffers hold the
                      frame, AXI idle, held command; log, reissue
-ncq_coll             (required) SDB clearing PxSACT[a] against a PxSACT or      both   not run
+ncq_coll             (required) SDB clearing PxSACT[a] against a PxSACT or      both   fails
                      PxCI write of slot b, and the releasing D2H clearing
                      PxCI[a] against a PxCI write, swept over -6..+6 cycles
                      (-3..+3 in bd) from the measured clear; a cleared bit never
                      reads 1 again, the written bit reads 1, model checks
-ncq_random           random queued batches (1..NS slots, orders, rounds, A,     both   not run
+ncq_random           random queued batches (1..NS slots, orders, rounds, A,     both   passes
                      SDB batching and I bits, Data FIS size, HOLDp) with AXI
                      backpressure, random latency, reordering; fixed seeds
-ncq_mixed            queued and non-queued in one issue and behind each other:  both   not run
+ncq_mixed            queued and non-queued in one issue and behind each other:  both   passes
                      order at the drive follows the barriers, no rejection
-ncq_sched            31 queued slots (7 in bd) over four classes and three      both   not run
+ncq_sched            31 queued slots (7 in bd) over four classes and three      both   passes
                      ages behind a non-queued read: pick order at the PHY
                      against fa_tb_model.predict_sched, AGE 0, 2 and 6
-pio_out              WRITE SECTORS EXT of 1 and 5 blocks, WRITE MULTIPLE EXT    both   not run
+pio_out              WRITE SECTORS EXT of 1 and 5 blocks, WRITE MULTIPLE EXT    both   passes
                      of 10 sectors in blocks of 4: PSS, DHRS, PRDBC, read-back
-atapi                signature EB14h, PxCMD.ATAPI, PACKET READ(10) from ACMD    both   not run
+atapi                signature EB14h, PxCMD.ATAPI, PACKET READ(10) from ACMD    both   passes
                      with a DMA and a PIO data phase (byte count limit 4096)
-ufis                 unknown FIS of 6 and 20 dwords: UFIS (first 64 bytes),    both   not run
+ufis                 unknown FIS of 6 and 20 dwords: UFIS (first 64 bytes),    both   fails
                      DIAG.F, UFS, the port goes on; UFS cleared through DIAG.F
-ncq_tput             read_tput with 32 queued READ FPDMA QUEUED of one 8 KB     ss     not run
+ncq_tput             read_tput with 32 queued READ FPDMA QUEUED of one 8 KB     ss     passes
                      Data FIS per port, measured as read_tput; target 95%
 fbs_*                port multiplier model, FIS-based switching, device error  ss     planned
                      isolation, PxFBS.DEC
@@ -308,10 +308,10 @@ err_*                exists as hbd, hbf, crc_rx, rerr_tx, hold, code_err,      b
                      collision (one code_err row is a known issue); hbf and
                      hbd also with the other response (rows hbf.slverr,
                      hbd.decerr); planned: overflow, TFES from SDB
-err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   not run
+err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   fails
                      DHRS, ERR.E, PRDBC unchanged, data in place, command
                      held) and of a WRITE; recovery and a WRITE/READ pair
-err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   not run
+err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   fails
                      reads open) and a 128 KB READ (writes open): AXI drains
                      within 20,000 cycles of DET = 1 and stays quiet, both ID
                      pools full, the slot not reported complete; after DET = 0
@@ -320,62 +320,63 @@ err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     b
                      read bytes old or stream; restart and a WRITE/READ pair.
                      The variant with NCQ slots active is not built (no NCQ
                      drive model on this bench yet)
-err_coll_hold        X_RDYp collision while the receive FIFO is d entries      both   not run
+err_coll_hold        X_RDYp collision while the receive FIFO is d entries      both   fails
                      above the HOLD watermark (writes stalled, unknown FISes
                      fill the FIFO, sized from the link-side free count),
                      d = 0, 1, 2, 3, 4, 6, 10, 20: collision seen, every
                      drive frame R_OKp (no overflow), host CFIS after the
                      drive's frame, one FIS write per unknown FIS, PxSERR
                      DIAG.F only, read completes
-err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    both   not run
+err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    both   passes
                      PRCS), ERR.P and DIAG.T (Data FIS out of place: IFS,
                      fatal), DIAG.S (EOFp outside a frame, port goes on);
                      PxSERR exact after each
-err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   not run
+err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   fails
                      AXI idle and quiet, ID pools full, registers at reset
                      values, read bytes old or stream; set up again and a
                      WRITE/READ pair per port (tb_ss1 and tb_bd; the
                      eight-port build is not run)
-oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   not run
+oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   fails
                      SPD 0; Gen2, Gen1 with SPD 2; SPD 2 with a device that
                      refuses Gen2; SPD 2 and 1 with a Gen3 device; rate_sel
                      never above the SPD limit; PxSSTS SPD/DET/IPM; traffic
                      at Gen1 and Gen2
-oob_offline          PxSCTL.DET = 4 from a running link and during COMRESET:   both   not run
+oob_offline          PxSCTL.DET = 4 from a running link and during COMRESET:   both   passes
                      PxSSTS DET 4, no OOB burst for 20,000 cycles, DIAG.N,
                      PRCS; DET = 0 brings the link back
-oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        both   not run
+oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        both   fails
                      DIAG.X, PCS, interrupt, link back with a new PxSIG, port
                      halted (CR 1, command held), AXI drained; recovery
-oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   not run
+oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   passes
                      port halted, AXI idle; insertion: DIAG.X, PCS, link and
                      signature back; recovery and a WRITE/READ pair; twice
-oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   not run
+oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   fails
                      eight COMRESETs with the drive's OOB signals anywhere in
                      the windows; a line with the host's gaps at 210% (out of
                      window): rejected, DET 1, then the block's own retry
                      brings the link up once the line is repaired
-ccc_count            CC = 3 and CC = 1, TV = 0: no port interrupt for          both   not run
+ccc_count            CC = 3 and CC = 1, TV = 0: no port interrupt for          both   fails
                      coalesced DHRS/DPS, IS.INT and irq_o at the CC-th
                      completion, INT RW1C; EN = 0 gives the port interrupt
-ccc_timeout          CCC_TICK = 250, TV = 4: INT 1,000 cycles after the        both   not run
+ccc_timeout          CCC_TICK = 250, TV = 4: INT 1,000 cycles after the        both   fails
                      completion (-2 .. +16); count interrupt stops the timer;
                      the next completion restarts it; CCC_TICK = 100
-ccc_cc0              CC = 0: only the timeout (TV = 40 x 500 cycles) raises    both   not run
+ccc_cc0              CC = 0: only the timeout (TV = 40 x 500 cycles) raises    both   fails
                      INT, 20,000 cycles after the first of six completions
-ccc_ports            CCC_PORTS = port 0, both, port 1 (boot-drive): counted    bd     not run
+ccc_ports            CCC_PORTS = port 0, both, port 1 (boot-drive): counted    bd     passes
                      and per-port completions kept apart
-oob_spinup           strap +sss=1: CAP.SSS 1, SUD 0, no OOB burst in listen    both   not run
+oob_spinup           strap +sss=1: CAP.SSS 1, SUD 0, no OOB burst in listen    both   passes
                      mode, COMINIT there gives DIAG.X/PCS and DET 1 only; SUD
                      0 to 1 per port in turn spins it up alone; WRITE/READ
                      pairs; after GHC.HR SUD 0 and silence again
 err_random           random error injection on fixed seeds with traffic        both   planned
 ==================== ========================================================= ====== ===========
 
-Rows marked **not run** are in ``dv/tests/tests.list`` and ``dv/tests/known_issues.list``:
-they are written and pass Verilator's elaboration in the ``tb_ss1`` and ``tb_bd`` builds,
-but their bench build had not finished when this chapter was last updated, so nothing is
-claimed for them yet.
+Status column: **passes** or **fails** as in the ``make test`` run on the merged tree of
+2026-12-19 (storage-server eight ports, one port and boot-drive); rows that fail are in
+``dv/tests/known_issues.list`` and the README's known-issues list with their reason. Fixes
+made after that run (the PHY model's OOB line, the link bench's reset test, ``sw_drv``'s
+signature wait) have not been rerun on the top-level builds.
 
 Rows in ``dv/tests/tests.list``: ``<test>`` on build ``tb_ss1`` (storage-server, one port)
 or, for all_ports and pxci_latency, ``tb_ss`` (eight ports), and ``<test>.bd`` on ``tb_bd``
@@ -467,9 +468,11 @@ D2H FIS EOF to interrupt (exists: ``irq_latency``)
   (``make test``): 7 cycles for every command.
 
 QoS measurements at the eight-port top (``fa_test_qos_*.svh``)
-  Status: the rows below and ``qos_write_tput`` are in the suite and elaborate (Verilator
-  lint of the bench); none has been run yet, so they stand in the known-issues list, and so
-  does ``read_tput`` with its new reference. Common set-up: 200-cycle memory latency, no random backpressure, in-order responses,
+  Status (``make test``, 2026-12-19): ``read_tput`` (ideal-host reference), ``qos_bucket``
+  and ``qos_write_tput`` pass; ``qos_share.*`` miss the 5% target (worst deviations 37.5%,
+  41.5%, 37.5% and -14.9%), ``qos_urgent`` and ``qos_deadlock`` do not reach their stimulus
+  (known issues). The queued-command drive model now exists (``ncq_*``), so the streams can
+  move to queued commands. Common set-up: 200-cycle memory latency, no random backpressure, in-order responses,
   8 KB Data FISes, no drive HOLDp. Streams are non-queued READ DMA EXT (data as AXI writes)
   or WRITE DMA EXT (data as AXI reads) of many 8 KB Data FISes, one command at a time: the
   drive model has no queued commands yet, and ``qos_cmd()`` in ``fa_test_qos_lib.svh`` is the

@@ -70,118 +70,98 @@ doc/sw.rst), Makefile.
 
 ## Status
 
-What works is listed only where a row of `make test` (or the named target) shows it.
+What works is listed only where a row of `make test` (or the named target) shows it; the
+rows were run on this tree on 2026-12-19 (`make test`, 182 rows passed), and the fixes made
+after that run are named in the known-issues list.
 
 - End to end at the top level, both configurations: link bring-up and signature, IDENTIFY
   DEVICE (PIO in), WRITE DMA EXT then READ DMA EXT with compare (1 sector to 128 KB, several
   PRDs, 2-byte aligned buffers, 4 KB crossings), random batches on fixed seeds, all ports at
-  once, random initial state, COMRESET with new signatures and speed limits, PxCMD.ST cleared
-  while idle and with AXI reads or writes open, a device error in the D2H FIS with recovery
-  (rows `link_up`, `identify`, `dma_rw*`, `all_ports*`, `sig_reset*`, `stop_*`, `dev_err*`).
-  The bench checks completion ordering (no PxCI/PxSACT clear, FIS-status bit or interrupt
-  before the write responses of that slot's data and FIS) and fails on any write outside the
-  areas software set up.
-- Registers at the top level (`reg_reset`, `reg_access`, `reg_hr`, `reg_irq`, both
-  configurations) and in the register unit bench (`reg_unit_*`, including coalescing count
-  and timer); C header against the package (`sw_header`).
+  once, random initial state, PxCMD.ST cleared while idle, a device error in the D2H FIS with
+  recovery, host bus errors on the FIS-region write (rows `link_up`, `identify`, `dma_rw*`,
+  `all_ports*`, `stop_idle*`, `dev_err*`, `hbf*`, `crc_rx*`, `hold*`, `code_err*`,
+  `collision*`). The bench checks completion ordering (no PxCI/PxSACT clear, FIS-status bit
+  or interrupt before the write responses of that slot's data and FIS) and fails on any
+  write outside the areas software set up.
+- Native Command Queuing at the top level, both configurations (doc/xport.rst, "Native
+  Command Queuing and the other protocols"): READ/WRITE FPDMA QUEUED, 32 tags (8 in
+  boot-drive) with the drive reordering, DMA Setup rounds with buffer offsets across PRD
+  entries and 4 KB, auto-activate on and off, multi-bit SDB with and without the I bit, SDB
+  with N (PxSNTF), SDB with ERR and the full software recovery with READ LOG EXT page 10h,
+  R_ERRp on a Data FIS with other queued slots active (required corner case), queued and
+  non-queued commands mixed, the scheduler's class, age and aging order at the PHY pins,
+  random queued batches with random initial state (rows `ncq_rw*`, `ncq_depth*`, `ncq_sdb*`,
+  `ncq_ofs*`, `ncq_err*`, `ncq_rerr*`, `ncq_mixed*`, `ncq_sched*`, `ncq_random.*`). PIO
+  data-out over several DRQ blocks (`pio_out*`), ATAPI PACKET with DMA and PIO phases
+  (`atapi*`). CAP.SNCQ and CAP.SSNTF still read 0: the SDB/register collision row, a
+  required corner case, fails (known issues).
+- Errors and OOB at the top level: PxSERR ERR.M, ERR.P with DIAG.T, DIAG.S (`err_serr*`),
+  PxSCTL.DET = 4 (`oob_offline*`), hot-plug removal and insertion (`oob_hotplug*`),
+  staggered spin-up with the CAP.SSS strap and PxCMD.SUD (`oob_spinup*`, CAP.SSS follows
+  the strap `cap_sss_i`), SLVERR on the FIS-region write (`hbf.slverr`, `hbf.bd.slverr`).
+  Coalescing across the ports of CCC_PORTS (`ccc_ports.bd`); the other coalescing rows fail
+  (known issues), so CAP.CCCS reads 0.
+- Registers at the top level (`reg_reset`, `reg_access`, `reg_irq`, both configurations) and
+  in the register unit bench (`reg_unit_*`, including coalescing count and timer, CCC_TICK
+  and the URG_IDS clamp to the ID pool less one); C header against the package (`sw_header`).
 - Unit benches: link layer against the drive model's link layer (`link_*`), DMA engine
   against an independent model (`dma_*`), AXI arbiter (`axi_arb_*`, including deadlock with
   a stalled port and a subordinate that waits for WVALID before AWREADY), asynchronous FIFO,
   RAM wrappers on the ASAP7 macro models (`ram_*`).
+- C driver `sw/fa_ahci_drv.c` (doc/sw.rst): compiles as C99 and C++ with warnings as errors
+  (`make lint-sw`) and runs through DPI-C against the register path and the memory model up
+  to the port start; its test rows fail (known issues).
 
 Measured figures (storage-server unless noted):
 
 | target | figure | measured by |
 |---|---|---|
-| PxCI write to first H2D FIS dword: at most 40 cycles beyond the two memory round trips | 432-433 cycles with round trips of 200 + 201: 32 beyond (storage-server) | `make test`, row `pxci_latency` |
-| urgent port's grant wait: at most 64 cycles | at most 3 cycles | `make test`, row `axi_arb_ss_urgent` |
+| PxCI write to first H2D FIS dword: at most 40 cycles beyond the two memory round trips | 432 cycles with round trips of 200 + 201: 32 beyond | `make test`, row `pxci_latency` |
+| eight ports at 95% of Gen3 link payload on 8 KB reads (reference: the same drive with an ideal host) | every port at or above 95% (the row fails below it; its per-port figure lines printed unreadable in that run, since fixed) | `make test`, row `read_tput` |
+| the same with 32 queued READ FPDMA QUEUED per port | 100.0% on every port (253,952 bytes in about 232,160 cycles per port) | `make test`, row `ncq_tput` |
+| D2H FIS to interrupt: at most 30 cycles after the last write response | 7 cycles | `make test`, row `irq_latency` |
+| urgent port's grant wait: at most 64 cycles (arbiter unit bench) | at most 3 cycles | `make test`, row `axi_arb_ss_urgent` |
+| urgent port's request-to-AxVALID wait at the eight-port top, pool held by the others | not measured: the stimulus did not fill the pool (known issue) | `make test`, row `qos_urgent` |
 | byte shares within 5% of weight at half AXI throughput (arbiter unit bench) | worst deviation 0.63% (storage-server), 0.15% (boot-drive, row `axi_arb_bd_share`) | `make test`, row `axi_arb_ss_share` |
-| byte shares within 5% of the weighted max-min fair share at half AXI throughput, eight-port top, 8 KB Data FIS streams | not measured yet (rows built, not run: known issues) | `make test`, rows `qos_share.rd`, `.wr`, `.mix`, `.unequal` |
-| urgent port's request-to-AxVALID wait at most 64 cycles, eight-port top, saturation and all other IDs held | not measured yet (known issues) | `make test`, row `qos_urgent` |
-| token-bucket rate within 5%, alone and with the others saturating, eight-port top | not measured yet (known issues) | `make test`, row `qos_bucket` |
-| eight-port write stream, 8 KB Data FISes (reported, no target) | not measured yet (known issues) | `make test`, row `qos_write_tput` |
+| byte shares within 5% at the eight-port top, half AXI throughput, 8 KB Data FIS streams | **missed**: worst deviation from the weighted max-min fair share 37.5% (reads), 41.5% (writes), 37.5% (mix), -14.9% (8,4,2,1,1,1,1,1) | `make test`, rows `qos_share.rd`, `.wr`, `.mix`, `.unequal` |
+| token-bucket rate within 5%, alone and with the others saturating, eight-port top | within 5% (the row fails outside it) | `make test`, row `qos_bucket` |
+| eight-port write stream, 8 KB Data FISes (reported, no target) | row passes; figure lines printed unreadable in that run (since fixed) | `make test`, row `qos_write_tput` |
 | 500 MHz core clock, ASAP7, slow corner, after synthesis, per unit | all 12 units positive setup slack, worst 215 ps (fa_axi_arb) | `make syn-units` (doc/syn.rst) |
-| eight ports at 95% of Gen3 link payload on 8 KB reads | not measured with the ideal-host reference yet (known issues); 100.0% on every port against the earlier reference, which counted only HOLDp slots against the host | `make test`, row `read_tput` |
-| 500 MHz core clock, ASAP7, slow corner, after synthesis, paths across units | one port with fa_regs and fa_axi_arb: worst setup slack 517.3 ps, hold 7.5 ps at the fast corner | `make synth-proxy` (doc/syn.rst) |
-| D2H FIS to interrupt: at most 30 cycles after the last write response | 7 cycles | `make test`, row `irq_latency` (one-port storage-server build) |
+| 500 MHz, paths across units: one fa_port with fa_regs and fa_axi_arb (timing proxy of the whole top) | worst setup slack 517.3 ps (slow corner), hold 7.5 ps (fast corner), 221,595 cells | `make synth-proxy` (doc/syn.rst) |
+| CI (lint, test, elab, formal) within ten minutes | **missed**: `make lint && make test` 40.7 minutes of wall time on eight CPUs, 267.6 CPU-minutes (builds 231, rows 36); `make elab formal` separately about 3 CPU-minutes | `bash .ci/run` |
 
 ## Known issues
 
-Tests that fail (each is in `dv/tests/known_issues.list`):
-- `hbf`, `hbf.bd.xr12`: decided by the specification (doc/err.rst, "Host bus errors by
-  memory source"): the design's 0x20000021 is right, as the first PRD entry has the I bit and
-  its data completed before the failing FIS-region write (PxIS.DPS); the test now expects it.
-  The rows stay listed until they have been rerun on the final RTL.
-- Error, OOB and coalescing rows (`err_comreset_busy*`, `err_coll_hold*`, `err_serr*`,
-  `err_hr_busy*`, `err_prdbc*`, `hbf.slverr`, `hbf.bd.slverr`, `hbd.decerr`, `hbd.bd.decerr`,
-  `oob_*`, `ccc_*`; doc/testplan.rst): written from doc/ and the specifications and verilated,
-  but not yet run: the bench build did not finish within the session on the loaded host.
-  They stay listed until they pass.
-- `code_err.bd.xr16`: from random initial state (seed 16) the RAM wrapper's address-range
-  assertion fired at 1 ns, the first core clock edge, in the command-FIS buffer of fa_cmd.
-  Cause: the core reset synchronizer started low, so its output had no falling edge and the
-  units kept their random state up to that first edge (after reset the write address is
-  below 2 x 10 beats, checked by fa_cmd_cfis's own beat assertion). The wrapper range checks
-  now start at the second clock edge (doc/common.rst); the row has not been rerun since, so it
-  stays listed until a `tb_bd` run shows it passing.
-
-Not yet rerun: the top-level rows (`tb_ss1`, `tb_bd`, `tb_ss`) after the split of fa_port
-(fa_port_core), of fa_dma (fa_dma_wcpl) and of fa_dma_wr (fa_dma_wr_in), the shared RAM
-macro choice (fa_ram_pkg) and the RAM wrapper checks that start at the second clock edge. The
-splits move logic between modules without changing it; lint, slang and the DMA and RAM unit
-benches (`dma_*`, `ram_*`) pass on them.
-
-Rows not yet run (in `dv/tests/known_issues.list` until they have run):
-- `qos_share.rd`, `qos_share.wr`, `qos_share.mix`, `qos_share.unequal`, `qos_urgent`,
-  `qos_bucket`, `qos_deadlock`, `qos_write_tput`: written and elaborated (Verilator lint of
-  the bench), not yet run: the eight-port build did not finish in the session that wrote
-  them. `read_tput`: its reference is now the ideal host (doc/testplan.rst), not yet run
-  against it. The arbiter change they motivated (DWRR replenish, doc/axi.rst) passes every
-  `axi_arb_*` unit row.
-- The queued-command, PIO data-out, ATAPI and unknown-FIS rows (`ncq_*`, `pio_out*`,
-  `atapi*`, `ufis*`, listed in doc/testplan.rst) and their drive-model, reference-model and
-  software-layer support were written but not yet run: their builds did not finish in the
-  session that added them, so their result is unknown.
+Rows that fail (each is in `dv/tests/known_issues.list` with its reason):
+- Regressions of this release's PHY model: its new OOB line (bursts and gaps checked against
+  the Serial ATA OOB windows) kept the device's line up until the host's COMRESET bursts
+  qualified, so the drive's link layer saw more than 256 dwords without ALIGNp during every
+  COMRESET after link-up and failed `sig_reset*`, `stop_write*`, `stop_read*`, `rerr_tx*`,
+  `hbd*`, `reg_hr*` and the new rows `err_comreset_busy*` (required corner case),
+  `err_hr_busy*`, `err_prdbc*`, `oob_stepdown*`, `oob_window*`. The PHY model now drops the
+  device's line when the host starts OOB bursts; not yet rerun on the top-level builds.
+- `ncq_coll`, `ncq_coll.bd` (required corner case, SDB against a PxCI or PxSACT write):
+  PxIS reads SDBS | DPS where the test expects SDBS; not yet decided which side is wrong.
+- `ufis*`: the port's IS bit stays set after PxSERR.DIAG.F is cleared.
+- `ccc_count*`, `ccc_timeout*`: a port in CCC_PORTS also sets its own IS bit for a coalesced
+  completion; `ccc_cc0*`: the ordering checker did not see a completion. Not yet decided.
+- `oob_cominit*`: PxSIG after an unsolicited COMINIT during a read keeps the old signature.
+- `err_coll_hold*` (required corner case, X_RDYp collision near the HOLDp watermark): the
+  stimulus does not reach the collision yet.
+- `sw_drv*`: the signature the test predicted in the FIS region raced with the driver's FRE
+  write; the test now waits for the signature first, not yet rerun.
+- `qos_share.*`: the eight-port shares miss the 5% target (figures above); cause not found.
+- `qos_urgent`, `qos_deadlock`: their stimulus does not reach the condition (the other ports
+  never held every ID; the stalled port kept moving data).
 
 Features not yet built or not yet shown by a test:
-- QoS class pick within a port under a deep low-class NCQ backlog (row `qos_class`,
-  planned in doc/testplan.rst): needs queued commands in the drive model. The QoS streams
-  at the top level use non-queued READ/WRITE DMA EXT commands of many 8 KB Data FISes, one
-  command at a time (`qos_cmd()` in dv/tests/fa_test_qos_lib.svh switches them).
-  assertion fires at 1 ns in the command-FIS buffer of fa_cmd, before reset has settled its
-  write enable.
-- `sw_drv` (C driver through DPI-C): fails right after the driver's port start (driver
-  return codes, CAP/PI/VS, PxCLB/PxFB, PxCMD, PxSIG, PxTFD checks before it passed): the
-  received-FIS region reads 0 at 0x40 where the model expects the signature D2H FIS. The
-  test decides that the signature will be posted from a PxSSTS read taken several register
-  accesses before the driver sets FRE, so the signature may arrive before FIS receive is on;
-  not yet decided whether the prediction or the design is wrong.
-- `sw_drv.bd.xr9` (the same on boot-drive, random initial state): not yet run (the tb_bd
-  build did not fit in the time available); its result is unknown.
-
-Features not yet built or not yet shown by a test:
-- The C driver `sw/fa_ahci_drv.c` (doc/sw.rst) compiles as C99 and C++ with warnings as
-  errors (`make lint-sw`); its test rows fail or have not run (known issues above), so
-  nothing past the HBA reset and port start is shown; its NCQ path has no test.
-- Native Command Queuing, FIS-based switching and the port multiplier: the RTL paths exist
-  (scheduler, SDB handling, context table) but the drive model has no queued commands and no
-  port-multiplier model exists, so nothing tests them. CAP.SNCQ, CAP.SSNTF, CAP.SPM and
-  CAP.FBSS read 0 and PxFBS.EN is read-only 0.
-- Command completion coalescing is built (millisecond from the CCC_TICK vendor register) and
-  passes the register unit bench; the top-level rows `ccc_*` exist but have not yet passed on
-  the final RTL, so CAP.CCCS reads 0.
-- Staggered spin-up: built (CAP.SSS strap `cap_sss_i`, PxCMD.SUD, the OOB listen mode,
-  doc/oob.rst) but no row drives the strap to 1 yet.
-- Native Command Queuing: specified in doc/xport.rst ("Native Command Queuing and the other
-  protocols"), built (DMA Setup offsets and transfer-count check, SDB, NCQ errors, scheduler
-  classes, age and barriers), with top-level rows `ncq_*`, `pio_out`, `atapi`, `ufis`; those
-  rows had not been run to a result when this was written (see the known-issues list), so
-  CAP.SNCQ and CAP.SSNTF read 0.
 - FIS-based switching and the port multiplier: the RTL paths exist (context table) but no
   port-multiplier model exists, so nothing tests them. CAP.SPM and CAP.FBSS read 0 and
   PxFBS.EN is read-only 0.
-- Command completion coalescing is built and passes the register unit bench, but no
-  top-level test covers it; CAP.CCCS reads 0.
+- Not yet written: random error injection, INFS against IFS, PxTFD after every FIS type,
+  PxCMD.CLO with a BSY device, the NCQ variant of the COMRESET corner case, GHC.HR on eight
+  ports, the QoS class pick within a port (`qos_class`).
+- The C driver's NCQ path, its COMRESET and timeout paths are compiled but not run.
 - Coverage (90% of lines and branches, the test plan's cover points) and the mutation table
   are not built; the covergroups are sampled and written to coverage files but not checked.
 - Faults planted in a copy of the RTL to show that the completion-order checker fails have
@@ -189,23 +169,15 @@ Features not yet built or not yet shown by a test:
 
 Design limits and open measurements:
 - DMA: one PRD-table read in flight; an RX operation whose frame is already complete in the
-  receive FIFO may wait up to one burst once (doc/dma.rst, "Latency and throughput").
-- Synthesis figures are per unit with a registered-boundary budget; the whole top (about
-  1.2 million cells at storage-server) has not been synthesized. The paths that chain through
-  several units are timed on a proxy, one fa_port with fa_regs and fa_axi_arb
-  (`make synth-proxy`, doc/syn.rst, "Timing proxy"): 221,595 cells,
-  worst setup slack 517.3 ps at the slow corner (fa_regs QoS tick register into the
-  arbiter's token buckets), worst hold slack 7.5 ps at the fast corner, no failing path (after
-  synthesis, ideal clocks). `make pnr` has routed
+  receive FIFO may wait up to one burst once (doc/dma.rst, "Latency and throughput"). Every
+  DMA Setup walks the PRD table from entry 0; payload past a DMA Setup count is written into
+  that slot's PRD table (up to 8 KB) before the protocol error is raised; PRDBC is not
+  written back for queued commands (doc/xport.rst, "Not built").
+- The whole top (about 1.2 million cells) has not been synthesized; the proxy above times one
+  real port, the other seven enter through its boundary budget. `make pnr` has routed
   fa_oob, fa_link and fa_err only; gate-level simulation has not been run.
-- CI time: `bash .ci/run` took 37 minutes of wall time on an eight-core host (215 minutes of
-  CPU) before the build changes of doc/testplan.rst ("Build and CI cost"); the whole CI has
-  not been measured since, on two CPUs or otherwise (the host was loaded about five times
-  over). Measured since, in CPU seconds: `make lint` 97 (190 s wall with two jobs),
-  `make elab` 68 (71 s wall with two jobs), `make formal` 104 instead of 932 (PDR for the
-  common cells; 133 s wall with two jobs), the register unit bench build 141 instead of 779
-  (`make test`, build `regs_unit_bd`), build `tb_ss1` about 700 (569 measured for most of
-  it); `tb_ss`, `tb_bd` and a whole `make test` were not measured after the changes, so the
-  ten-minute aim is not shown met. The eight-port storage-server bench runs at about 4,000
-  core cycles per second, so the functional rows use a one-port storage-server build
-  (doc/testplan.rst).
+- The scheduler's barrier uses one context comparator per slot pair (doc/cmd.rst explains
+  why per-device masks were not used).
+- CI time: the C++ compile of the three top-level builds (about 15,000 CPU-seconds of the
+  16,056) dominates; on a two-CPU machine the test target would take over two hours.
+- `fa_regs_port` has about 616 lines, above the 600-line guideline.
