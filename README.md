@@ -139,7 +139,11 @@ Rows that fail (each is in `dv/tests/known_issues.list` with its reason):
   COMRESET after link-up and failed `sig_reset*`, `stop_write*`, `stop_read*`, `rerr_tx*`,
   `hbd*`, `reg_hr*` and the new rows `err_comreset_busy*` (required corner case),
   `err_hr_busy*`, `err_prdbc*`, `oob_stepdown*`, `oob_window*`. The PHY model now drops the
-  device's line when the host starts OOB bursts; not yet rerun on the top-level builds.
+  device's line when the host starts OOB bursts: with it every boot-drive row of this group
+  passes except `sig_reset.bd*` (one PHY lock too many, or no signature, after a COMRESET)
+  and `rerr_tx.bd.xr14` (PxSERR now has ERR.I after a CFIS retried on R_ERRp, which the
+  design documents and the test does not expect yet); the storage-server rows have not been
+  rerun and stay listed.
 - `ncq_coll`, `ncq_coll.bd` (required corner case, SDB against a PxCI or PxSACT write):
   PxIS reads SDBS | DPS where the test expects SDBS; not yet decided which side is wrong.
 - `ufis*`: the port's IS bit stays set after PxSERR.DIAG.F is cleared.
@@ -149,7 +153,8 @@ Rows that fail (each is in `dv/tests/known_issues.list` with its reason):
 - `err_coll_hold*` (required corner case, X_RDYp collision near the HOLDp watermark): the
   stimulus does not reach the collision yet.
 - `sw_drv*`: the signature the test predicted in the FIS region raced with the driver's FRE
-  write; the test now waits for the signature first, not yet rerun.
+  write; with the test now waiting for the signature first, `sw_drv.bd.xr9` finds 27 bytes
+  written at the start of the FIS region where it expects none (not yet analysed).
 - `qos_share.*`: the eight-port shares miss the 5% target (figures above); cause not found.
 - `qos_urgent`, `qos_deadlock`: their stimulus does not reach the condition (the other ports
   never held every ID; the stalled port kept moving data).
