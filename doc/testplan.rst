@@ -374,9 +374,10 @@ err_random           random error injection on fixed seeds with traffic        b
 
 Status column: **passes** or **fails** as in the ``make test`` run on the merged tree of
 2026-12-19 (storage-server eight ports, one port and boot-drive); rows that fail are in
-``dv/tests/known_issues.list`` and the README's known-issues list with their reason. Fixes
-made after that run (the PHY model's OOB line, the link bench's reset test, ``sw_drv``'s
-signature wait) have not been rerun on the top-level builds.
+``dv/tests/known_issues.list`` and the README's known-issues list with their reason. After
+that run the PHY model's OOB line, the link bench's reset test and ``sw_drv``'s signature
+wait changed; the boot-drive build (``tb_bd``) and the link rows were rerun with them (the
+list says which boot-drive rows pass now), ``tb_ss1`` and ``tb_ss`` were not.
 
 Rows in ``dv/tests/tests.list``: ``<test>`` on build ``tb_ss1`` (storage-server, one port)
 or, for all_ports and pxci_latency, ``tb_ss`` (eight ports), and ``<test>.bd`` on ``tb_bd``
