@@ -308,10 +308,10 @@ err_*                exists as hbd, hbf, crc_rx, rerr_tx, hold, code_err,      b
                      collision (one code_err row is a known issue); hbf and
                      hbd also with the other response (rows hbf.slverr,
                      hbd.decerr); planned: overflow, TFES from SDB
-err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   fails
+err_prdbc            DECERR/SLVERR on the PRDBC write of a READ (HBFS, DPS,    both   passes
                      DHRS, ERR.E, PRDBC unchanged, data in place, command
                      held) and of a WRITE; recovery and a WRITE/READ pair
-err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   fails
+err_comreset_busy    PxSCTL.DET = 1 with ST = 1 during a 128 KB WRITE (AXI     both   passes
                      reads open) and a 128 KB READ (writes open): AXI drains
                      within 20,000 cycles of DET = 1 and stays quiet, both ID
                      pools full, the slot not reported complete; after DET = 0
@@ -331,12 +331,12 @@ err_serr             ERR.M (PhyRdy drop and recovery: DIAG.N, ERR.C, ERR.M,    b
                      PRCS), ERR.P and DIAG.T (Data FIS out of place: IFS,
                      fatal), DIAG.S (EOFp outside a frame, port goes on);
                      PxSERR exact after each
-err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   fails
+err_hr_busy          GHC.HR while every port runs a 64 KB READ: HR reads 0,    both   passes
                      AXI idle and quiet, ID pools full, registers at reset
                      values, read bytes old or stream; set up again and a
                      WRITE/READ pair per port (tb_ss1 and tb_bd; the
                      eight-port build is not run)
-oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   fails
+oob_stepdown         PHY refusing rates: Gen3, Gen2, Gen1 tried in order with  both   passes
                      SPD 0; Gen2, Gen1 with SPD 2; SPD 2 with a device that
                      refuses Gen2; SPD 2 and 1 with a Gen3 device; rate_sel
                      never above the SPD limit; PxSSTS SPD/DET/IPM; traffic
@@ -350,7 +350,7 @@ oob_cominit          unsolicited COMINIT, idle and during a 64 KB READ:        b
 oob_hotplug          removal: DIAG.N, ERR.C, PRCS, interrupt, PxSSTS DET 0,    both   passes
                      port halted, AXI idle; insertion: DIAG.X, PCS, link and
                      signature back; recovery and a WRITE/READ pair; twice
-oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   fails
+oob_window           the block's last COMRESET/COMWAKE had six bursts or more; both   passes
                      eight COMRESETs with the drive's OOB signals anywhere in
                      the windows; a line with the host's gaps at 210% (out of
                      window): rejected, DET 1, then the block's own retry
@@ -376,8 +376,9 @@ Status column: **passes** or **fails** as in the ``make test`` run on the merged
 2026-12-19 (storage-server eight ports, one port and boot-drive); rows that fail are in
 ``dv/tests/known_issues.list`` and the README's known-issues list with their reason. After
 that run the PHY model's OOB line, the link bench's reset test and ``sw_drv``'s signature
-wait changed; the boot-drive build (``tb_bd``) and the link rows were rerun with them (the
-list says which boot-drive rows pass now), ``tb_ss1`` and ``tb_ss`` were not.
+wait changed; ``tb_bd``, ``tb_ss1`` and the link rows were rerun with them, ``tb_ss`` was
+not. In that rerun ``err_prdbc``, ``err_comreset_busy``, ``err_hr_busy``, ``oob_stepdown``
+and ``oob_window`` pass in both configurations (status below).
 
 Rows in ``dv/tests/tests.list``: ``<test>`` on build ``tb_ss1`` (storage-server, one port)
 or, for all_ports and pxci_latency, ``tb_ss`` (eight ports), and ``<test>.bd`` on ``tb_bd``

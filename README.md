@@ -77,10 +77,10 @@ after that run are named in the known-issues list.
 - End to end at the top level, both configurations: link bring-up and signature, IDENTIFY
   DEVICE (PIO in), WRITE DMA EXT then READ DMA EXT with compare (1 sector to 128 KB, several
   PRDs, 2-byte aligned buffers, 4 KB crossings), random batches on fixed seeds, all ports at
-  once, random initial state, PxCMD.ST cleared while idle, a device error in the D2H FIS with
-  recovery, host bus errors on the FIS-region write (rows `link_up`, `identify`, `dma_rw*`,
-  `all_ports*`, `stop_idle*`, `dev_err*`, `hbf*`, `crc_rx*`, `hold*`, `code_err*`,
-  `collision*`). The bench checks completion ordering (no PxCI/PxSACT clear, FIS-status bit
+  once, random initial state, PxCMD.ST cleared while idle and with AXI reads or writes open,
+  a device error in the D2H FIS with recovery, host bus errors (rows `link_up`, `identify`,
+  `dma_rw*`, `all_ports*`, `stop_*`, `dev_err*`, `hbf*`, `hbd*`, `crc_rx*`, `hold*`,
+  `code_err*`, `collision*`). The bench checks completion ordering (no PxCI/PxSACT clear, FIS-status bit
   or interrupt before the write responses of that slot's data and FIS) and fails on any
   write outside the areas software set up.
 - Native Command Queuing at the top level, both configurations (doc/xport.rst, "Native
@@ -95,7 +95,11 @@ after that run are named in the known-issues list.
   data-out over several DRQ blocks (`pio_out*`), ATAPI PACKET with DMA and PIO phases
   (`atapi*`). CAP.SNCQ and CAP.SSNTF still read 0: the SDB/register collision row, a
   required corner case, fails (known issues).
-- Errors and OOB at the top level: PxSERR ERR.M, ERR.P with DIAG.T, DIAG.S (`err_serr*`),
+- Errors and OOB at the top level: COMRESET and GHC.HR with AXI reads and writes open (the
+  required corner case `err_comreset_busy*`, `err_hr_busy*`), SLVERR/DECERR on the PRDBC
+  write (`err_prdbc*`), speed step-down within PxSCTL.SPD (`oob_stepdown*`), the PHY model's
+  OOB window checks of the block's COMRESET and COMWAKE (`oob_window*`), PxSERR ERR.M, ERR.P
+  with DIAG.T, DIAG.S (`err_serr*`),
   PxSCTL.DET = 4 (`oob_offline*`), hot-plug removal and insertion (`oob_hotplug*`),
   staggered spin-up with the CAP.SSS strap and PxCMD.SUD (`oob_spinup*`, CAP.SSS follows
   the strap `cap_sss_i`), SLVERR on the FIS-region write (`hbf.slverr`, `hbf.bd.slverr`).
@@ -136,14 +140,13 @@ Rows that fail (each is in `dv/tests/known_issues.list` with its reason):
 - Regressions of this release's PHY model: its new OOB line (bursts and gaps checked against
   the Serial ATA OOB windows) kept the device's line up until the host's COMRESET bursts
   qualified, so the drive's link layer saw more than 256 dwords without ALIGNp during every
-  COMRESET after link-up and failed `sig_reset*`, `stop_write*`, `stop_read*`, `rerr_tx*`,
-  `hbd*`, `reg_hr*` and the new rows `err_comreset_busy*` (required corner case),
-  `err_hr_busy*`, `err_prdbc*`, `oob_stepdown*`, `oob_window*`. The PHY model now drops the
-  device's line when the host starts OOB bursts: with it every boot-drive row of this group
-  passes except `sig_reset.bd*` (one PHY lock too many, or no signature, after a COMRESET)
-  and `rerr_tx.bd.xr14` (PxSERR now has ERR.I after a CFIS retried on R_ERRp, which the
-  design documents and the test does not expect yet); the storage-server rows have not been
-  rerun and stay listed.
+  COMRESET after link-up. The PHY model now drops the device's line when the host starts OOB
+  bursts; rerun on `tb_ss1` and `tb_bd`, the rows of that group pass again (among them the
+  required corner case `err_comreset_busy*`, `err_hr_busy*`, `err_prdbc*`, `oob_stepdown*`,
+  `oob_window*`, `stop_*`, `hbd*`, `reg_hr.bd`) except `sig_reset*` (no signature, or one
+  PHY lock too many, after a COMRESET) and `rerr_tx*` (PxSERR now has ERR.I after a CFIS
+  retried on R_ERRp, which doc/err.rst specifies and the test does not expect yet).
+  `reg_hr` (eight-port build) has not been rerun and stays listed.
 - `ncq_coll`, `ncq_coll.bd` (required corner case, SDB against a PxCI or PxSACT write):
   PxIS reads SDBS | DPS where the test expects SDBS; not yet decided which side is wrong.
 - `ufis*`: the port's IS bit stays set after PxSERR.DIAG.F is cleared.
@@ -153,8 +156,8 @@ Rows that fail (each is in `dv/tests/known_issues.list` with its reason):
 - `err_coll_hold*` (required corner case, X_RDYp collision near the HOLDp watermark): the
   stimulus does not reach the collision yet.
 - `sw_drv*`: the signature the test predicted in the FIS region raced with the driver's FRE
-  write; with the test now waiting for the signature first, `sw_drv.bd.xr9` finds 27 bytes
-  written at the start of the FIS region where it expects none (not yet analysed).
+  write; with the test now waiting for the signature first, both rows find about 25 bytes
+  written at the start of the FIS region where they expect none (not yet analysed).
 - `qos_share.*`: the eight-port shares miss the 5% target (figures above); cause not found.
 - `qos_urgent`, `qos_deadlock`: their stimulus does not reach the condition (the other ports
   never held every ID; the stalled port kept moving data).
