@@ -155,7 +155,8 @@ Timing proxy
 The whole storage-server top maps to about 1.2 million cells (eight ports of about 137,000
 cells, the arbiter and the register unit, from the unit figures below). At about 3 minutes of
 synthesis per 90,000 cells and with the memory that size needs, it does not fit a shared
-eight-core, 23 GB machine within a working session, so it has not been synthesized. The paths
+eight-core, 23 GB machine in the time of one synthesis run that was available, so it has not
+been synthesized. The paths
 that cross units are timed instead on ``syn/fa_port_proxy_syn.sv`` (``make synth-proxy``):
 one complete ``fa_port`` (port 0) in the storage-server configuration, ``fa_regs`` with all
 eight port banks and ``fa_axi_arb`` with all eight ports, wired as in ``fa_ahci_top``. Ports 1

@@ -171,9 +171,11 @@ unit build, runtime library    17             0 after the   gcc on the three run
                                               first build   ccache hit
 ============================== ============== ============= ================================
 
-Not measured in this form: ``tb_ss`` and ``tb_bd`` after the changes (still compiling when
-the session ended), the rows' CPU seconds in a whole run, and the whole CI command on two
-CPUs. Open: ``dma_rw`` on ``tb_ss1`` ran 288,653 cycles in 9.9 s of CPU (29,100 cycles per
+Whole run of the merged tree (``bash .ci/run`` up to ``make test``, eight CPUs, 2026-12-19):
+40.7 minutes of wall time, 16,056 CPU-seconds, of which builds 13,878 (``tb_ss`` 5,504,
+``tb_ss1`` 3,687, ``tb_bd`` 3,391) and rows 2,178. The three top-level builds' C++ compile
+dominates: the test tasks become very large coroutine functions. Not measured: the whole CI
+command on two CPUs (by the figures above it would take over two hours). Open: ``dma_rw`` on ``tb_ss1`` ran 288,653 cycles in 9.9 s of CPU (29,100 cycles per
 second), half the 56,700 of the table above; whether the output splitting, the order
 checker's loops or the host's load costs it has not been measured.
 ``dv/tests/cpu_seconds.list`` holds only the figures measured; the runner estimates the rest
